@@ -1,0 +1,242 @@
+Balikpapan-CPR design notes
+===========================
+
+We build the slice as eight units in a chain, with the registers beside it.
+Every unit is written for LANES of 1 or 4, and the top passes LANES down.
+The arithmetic of every unit is fixed, bit for bit, by the interface
+specification, section Arithmetic. This note covers what passes between the
+units, the buffers between the stages and the flow-control rules.
+
+Block diagram
+-------------
+
+::
+
+   s_axis -> seg_buf --beats--> int_fft --bins--> fd_mimo --> spectrum slots (3)
+               | store (5 slots)                                      |
+               +<------ rotation read ------ theta: 2 IFFTs, theta FIFO,
+                                             sine table, stage-1 rotation
+                                                      | y
+               m_axis <-- out <-- wiener <-- pilot <--+
+                                                regs: APB, modes, tables,
+                                                capture, events, irq
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - bcpr_seg_buf
+     - input framing, admission, window legality, the segment descriptor,
+       the five-slot store and its rotation read port
+   * - bcpr_int_fft
+     - intensities with saturation, two-for-one packing, two forward FFTs
+       built from elastic stages
+   * - bcpr_fd_mimo
+     - pairing of bins k and N - k, unpacking, the 4x4 product from the C
+       table, the linear phase, repacking, three spectrum slots
+   * - bcpr_theta
+     - two inverse FFTs, overlap-save discard, theta FIFO, sine table,
+       stage-1 rotation, the stage-2 start rule
+   * - bcpr_pilot
+     - pilot positions, QPSK conjugation against the pilot table, the ring
+       of N_d + 1 estimates per component, the y delay
+   * - bcpr_wiener
+     - the 8x8xN_d real-tap bank from the D table, normalization, final
+       rotation
+   * - bcpr_out
+     - window selection with lane realignment, pilot flags, TLAST, the
+       output FIFO and its credits
+   * - bcpr_regs
+     - APB4 slave, staged and pending modes, bank swap, table routing,
+       training capture, events, interrupt
+
+Shared blocks sit in their own files: the one-port RAM wrapper
+(``bcpr_ram_sp``), a FIFO on paired rows of one-port RAM
+(``bcpr_fifo_pr``), a skid buffer (``bcpr_skid``), the FFT cores and their
+butterflies, the complex multiplier, and the generated twiddle, sine and
+reciprocal square root tables.
+
+Segment descriptor
+------------------
+
+bcpr_seg_buf forms a descriptor for every admitted segment and presents it
+with the segment's last beat, when it is known whether the segment was
+aborted. Each unit passes it on with the segment. Field positions are in
+``bcpr_defines.vh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - SEQ
+     - admission number modulo 16
+   * - BANK
+     - table bank the segment reads
+   * - S1, S2
+     - effective stage enables: committed enable, not aborted, legal window
+       and BANK_VALID
+   * - NSUB, P32, ND5, START, LEN
+     - committed modes
+   * - PINDEX, PHASE
+     - from the segment's first beat
+   * - ABORTED, ILLEGAL
+     - error flags
+   * - FIRST, LAST
+     - m and e, the samples stage 1 delivers
+   * - STORE_SLOT, SPEC_SLOT
+     - store slot (0 to 4) and spectrum slot (0 to 2), allocated round robin
+
+Internal streams
+----------------
+
+Every stream below is valid-tagged and has no ready: past the point where a
+segment is started, the datapath runs at a fixed latency. A descriptor output
+is valid on the beat marked first (on int_desc, on the beat marked last) and
+held until the next segment's first beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - From, to
+     - Content
+   * - fft_in
+     - seg_buf, int_fft
+     - every beat of the admitted segment in order, 2,048 / LANES beats,
+       inactive subcarriers zeroed, zero padding beats of an aborted segment
+       included; desc with the last beat
+   * - bin
+     - int_fft, fd_mimo
+     - 2,048 / LANES beats in bit-reversed order: lane t of beat b is bin
+       bitrev_11(LANES b + t); FFT0 in bin_data0, FFT1 in bin_data1, lane t
+       at bits [36t +: 36], real in the low 18 bits
+   * - int
+     - int_fft, regs
+     - I16 of every symbol, lane t subcarrier q at bits [64t + 16q +: 16],
+       at a fixed latency from fft_in
+   * - spectrum read
+     - theta, fd_mimo
+     - request slot and beat b; ``BCPR_SPEC_RD_LAT`` cycles later lane t holds
+       Y[bitrev_11(LANES b + t)], lane t at bits [48t +: 48], real low
+   * - store read
+     - theta, seg_buf
+     - request slot and beat b; ``BCPR_STORE_RD_LAT`` cycles later the input
+       beat b of that segment
+   * - y
+     - theta, pilot
+     - samples m to e after stage 1, one beat every cycle without gaps,
+       y_index the symbol of lane 0, sample layout as the output port
+   * - w
+     - pilot, wiener
+     - the beats holding window symbols, one per cycle without gaps; per lane
+       the in-window flag, pilot flag, row r and estimate slots 0 to 4 (lane
+       t, component c, slot j at bits [26 (40t + 5c + j) +: 26], real low;
+       slots 0 and 4 zero at N_d = 3)
+   * - z
+     - wiener, out
+     - the w beats after stage 2, at a fixed latency
+   * - cap
+     - pilot, regs
+     - one pulse per pilot from m to e with its eight estimates (component c
+       at bits [26c +: 26]), the pilot number n and SEQ
+
+Table ports (c, d, p) use a request and acknowledge handshake. The requester
+holds ``req``, ``we``, ``addr`` and ``wdata`` until ``ack`` is high for one
+cycle, and read data is valid with ``ack``. The owning unit applies the
+access to the bank given by ``tbl_bank``, which is always the shadow bank.
+
+Flow control
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Boundary
+     - Buffer
+     - A segment may start when
+   * - input to store
+     - five store slots
+     - a store slot is free and a spectrum credit is left
+   * - forward FFTs to fd_mimo
+     - pairing buffer, then three spectrum slots
+     - reserved at admission; a credit returns when the IFFT read of a slot
+       begins (``spec_release``)
+   * - spectrum slot to IFFTs
+     - theta FIFO, two whole segments
+     - the slot is complete and the theta FIFO has room for samples m to e
+   * - theta FIFO and store to stage 2
+     - output FIFO, one maximal window
+     - theta for the segment has started, ``out_credit`` covers W / LANES
+       beats and ``s2_idle`` shows that the previous segment has left
+       bcpr_pilot
+   * - output FIFO to m_axis
+     - AXI4-Stream
+     - TVALID and TREADY
+
+The forward FFT stages are elastic: each stage's delay memory is a FIFO that
+takes the new segment's samples as they arrive and drains the previous
+segment's tail every cycle, so a segment's last bin leaves a fixed time after
+its last beat whatever the input does next.
+
+theta pulses ``s2_start`` with ``s2_beats`` = W / LANES when it starts the
+rotation read of a segment, and bcpr_out subtracts the beats from its credit
+in the same cycle. bcpr_pilot holds ``s2_idle`` low from the cycle after it
+receives a y beat until the cycle after its last w beat of the segment, and
+theta starts the next segment's y stream only when ``s2_idle`` is high and at
+least two cycles have passed since its previous y beat. This keeps the
+estimate ring and the y delay of one segment from mixing with those of the
+next when P or N_d changes between them.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size at LANES 4
+     - Access
+   * - store
+     - 5 x 2,048 x 8 x 20 bits
+     - one writer and one reader, each slot owned by one of them
+   * - FFT stage delays
+     - about 2,048 complex per FFT
+     - one push and one pop per cycle per lane
+   * - pairing buffer
+     - up to 1,024 bins of each FFT
+     - a push and a pop in the same cycle
+   * - spectrum slots
+     - 3 x 2,048 x 2 complex, 24-bit
+     - written in pair order, read in bit-reversed order, banked
+   * - theta FIFO
+     - 2 x 2,048 x 4 x 12 bits
+     - one-port RAM with paired rows
+   * - output FIFO
+     - 387 beats of 768 bits
+     - one-port RAM with paired rows
+   * - C, D, pilot tables
+     - two banks each
+     - datapath reads the segment's bank, APB the shadow
+   * - capture
+     - 4,096 + 1,024 words
+     - written by one segment, read by the APB afterwards
+
+The RAM wrapper maps every array over 4,096 bits to the PDK's one-port
+macros, which have no write mask. An array that must be read and written in
+the same cycle is built from paired rows, separate banks or flip-flops. The D
+table is read 1,280 taps wide every cycle, so at LANES 4 both of its banks
+are flip-flop arrays.
+
+Pipelining
+----------
+
+Every multiplier is registered at its inputs and outputs, and a pipeline
+stage holds one multiply or one carry-propagate add (1.5 ns and 1.1 ns at the
+slow corner against a 2.25 ns clock). Longer sums are carry-save trees that
+end in one carry-propagate add, and a pre-add before a multiply has its own
+stage.

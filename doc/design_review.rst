@@ -1,0 +1,129 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+the faults they could show. A second review of the plan added cases 11 to 15.
+Each row gives the failing case, its severity, the change we made, and the
+test or run that covers it. Test names are those of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The forward FFTs stepped only on accepted beats, so a segment's bins
+       were pushed out by the next segment's beats. A next segment that
+       stalls after its first beat held the previous one indefinitely.
+     - high
+     - Elastic FFT stages whose delay FIFOs drain the previous block's tail
+       every cycle.
+     - gaps_idle; FFT unit test with an idle tail
+   * - 2
+     - In bit-reversed order the odd-bin pairs complete in a burst at the end
+       of a segment, faster than the C table is read, so the spectrum slot
+       completed late and throughput fell below one segment per 512 cycles.
+     - high
+     - Pairing buffer, bins 0 and 1,024 share one C row, five whole store
+       slots, latency budget redone.
+     - back_to_back
+   * - 3
+     - A legal late window (P 32, N_d 5, phase 28, s 1,296, W 444) needed
+       theta of sample 1,372, which left the IFFTs too late for a first
+       output within 1,600 cycles.
+     - high
+     - fd_mimo multiplies the IFFT inputs by a linear phase so that theta
+       leaves the IFFTs circularly shifted to start at m.
+     - latency_late, window_sweep
+   * - 4
+     - With s a multiple of LANES, a 1,440-symbol window at P 32 and N_d 5 was
+       legal for three phases only, and pilots at samples 250 and 1,797 were
+       illegal at LANES 4 but legal at LANES 1.
+     - high
+     - s is free, bcpr_out realigns lanes, and an illegal segment still
+       yields W symbols with both stages bypassed.
+     - phases_p16, phases_p32, pilot_edges
+   * - 5
+     - At P 16, N_d 5, phase 1, s 284, beat 296 to 299 needs pilots 16 to 20
+       for one lane and 17 to 21 for the others, so a ring of five estimates
+       cannot serve it.
+     - high
+     - Ring of N_d + 1 estimates per component, each lane picks its own, and
+       the y delay covers P/2 + N'_d P + LANES - 1 symbols.
+     - phases_p16, phases_p32; pilot unit test
+   * - 6
+     - Table writes during a pending swap landed in the bank about to go
+       live, and a mode change and a swap in two writes gave one segment the
+       new N_d with the old D.
+     - medium
+     - Staged modes are applied with the swap by one commit at admission, and
+       table accesses end with PSLVERR while SWAP_PENDING is set.
+     - commit_mid
+   * - 7
+     - A capture armed on a segment cut short recorded mostly zero
+       intensities and set CAPTURE_DONE.
+     - medium
+     - An aborted segment leaves the capture armed.
+     - capture
+   * - 8
+     - Zero C with identity D is not the identity, because the nearest
+       pilot's estimate carries the pilot's own phase error.
+     - medium
+     - The invariant holds when every pilot arrives as a positive real
+       multiple of its table symbol. The normalizer returns exactly (1, 0) for
+       a positive real estimate and theta 0 rotates exactly.
+     - identity
+   * - 9
+     - The multiplier budget counted per delivered symbol is about 2,220,
+       while the plan has about 3,168 at 32 processed symbols per cycle.
+     - medium
+     - No change, because 1,280 taps per cycle are required. The count per
+       unit is reported against the budget counted per processed symbol.
+     - make synth
+   * - 10
+     - Two 32-bit adds in one stage do not fit the 2.25 ns cycle.
+     - medium
+     - One multiply or one carry-propagate add per stage, carry-save trees,
+       pre-adds in their own stage.
+     - make synth
+   * - 11
+     - A window written to the staged register after an accepted commit was
+       applied unchecked at the next admission. A 1,600-symbol window never
+       fits the output FIFO, so stage 2 never starts and the slice hangs.
+     - high
+     - A commit copies the staged modes and the swap bit into a pending set,
+       and admission applies only that set.
+     - stale_window
+   * - 12
+     - Stage 2 could start a segment while the previous one's tail still
+       needed the estimate ring and the y delay. With P or N_d changing
+       between them, the ring lost estimates and the windows collided.
+     - high
+     - Stage 2 starts a segment only when bcpr_pilot is idle (``s2_idle``)
+       and two cycles after the previous y beat.
+     - mode_change
+   * - 13
+     - After a reset the active bank returned to 0, which may never have been
+       loaded, and segments ran on power-up table contents with no status.
+     - medium
+     - The bank select resets to 0 with BANK_VALID clear. Until the first
+       swap after reset both stages are bypassed and BANK_INVALID is set.
+     - bank_invalid, reset_mid
+   * - 14
+     - A second commit request with the swap bit, made while a first one was
+       pending, was dropped without an error, so the old tables stayed live.
+     - medium
+     - A commit request while one is pending ends with PSLVERR, and
+       ACTIVE_BANK is readable.
+     - commit_twice
+   * - 15
+     - The pairing buffer must take new bins and deliver pairs in the same
+       cycle in back-to-back traffic, which a one-port buffer cannot do.
+     - high
+     - The pairing buffer accepts a push and delivers pairs every cycle.
+     - back_to_back; fd_mimo unit test

@@ -208,8 +208,9 @@ Memories
      - about 2,048 complex per FFT
      - one push and one pop per cycle per lane
    * - pairing buffer
-     - up to 1,024 bins of each FFT
-     - a push and a pop in the same cycle
+     - 512 beats held, then a queue of 72 pairs
+     - a hold RAM with one access per cycle, then a paired-row queue that
+       takes a push and a pop in the same cycle
    * - spectrum slots
      - 3 x 2,048 x 2 complex, 24-bit
      - written in pair order, read in bit-reversed order, banked

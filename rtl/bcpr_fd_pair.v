@@ -1,0 +1,358 @@
+// Pairing buffer that matches bins k and N - k and issues the pairs to the MIMO lanes
+`include "bcpr_defines.vh"
+
+module bcpr_fd_pair #(
+    parameter integer LANES = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // BIN STREAM
+    input  wire                           bin_valid,
+    input  wire [LANES*2*`BCPR_FFT_W-1:0] bin_data0,
+    input  wire [LANES*2*`BCPR_FFT_W-1:0] bin_data1,
+    input  wire                           bin_first,
+    input  wire                           bin_last,
+    output wire                           in_seg,
+
+    // PAIRS TO THE MIMO LANES
+    output reg                                            pair_valid,
+    output reg [           ((LANES == 4) ? 2 : 1)*10-1:0] pair_k,
+    output reg [((LANES == 4) ? 2 : 1)*4*`BCPR_FFT_W-1:0] pair_zk,
+    output reg [((LANES == 4) ? 2 : 1)*4*`BCPR_FFT_W-1:0] pair_zn,
+    output reg                                            pair_seg,
+    output reg                                            pair_last,
+    output reg                                            pair_half
+);
+
+  localparam integer PAIRS = (LANES == 4) ? 2 : 1;
+  localparam integer COMPLEX_W = 2 * `BCPR_FFT_W;
+  localparam integer BIN_W = 2 * COMPLEX_W;  // Z1 over Z0
+  localparam integer BEAT_W = LANES * BIN_W;
+  localparam integer KEY_W = `BCPR_LOG2_NFFT - $clog2(LANES);
+  localparam integer HOLD_ADDR_W = KEY_W - 2;
+  localparam integer HOLD_DEPTH = 1 << HOLD_ADDR_W;
+  localparam integer QUEUE_DEPTH = (LANES == 4) ? 72 : 264;
+  localparam integer QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam [KEY_W-1:0] HALF_KEY = {1'b1, {(KEY_W - 1) {1'b0}}};
+
+  // ITEM FIELDS
+  localparam integer ITEM_LO = 0;  // beat whose key is below one half
+  localparam integer ITEM_HI = BEAT_W;
+  localparam integer ITEM_KEY_LO = 2 * BEAT_W;
+  localparam integer ITEM_KEY_HI = ITEM_KEY_LO + KEY_W;
+  localparam integer ITEM_SELF = ITEM_KEY_HI + KEY_W;
+  localparam integer ITEM_LAST = ITEM_SELF + 1;
+  localparam integer ITEM_SEG = ITEM_LAST + 1;
+  localparam integer ITEM_W = ITEM_SEG + 1;
+
+  function [KEY_W-1:0] reverse_key;
+    input [KEY_W-1:0] value;
+    integer bit_index;
+    begin
+      for (bit_index = 0; bit_index < KEY_W; bit_index = bit_index + 1) begin
+        reverse_key[bit_index] = value[KEY_W-1-bit_index];
+      end
+    end
+  endfunction
+
+  // INPUT REGISTER AND BEAT COUNT
+  reg  [ KEY_W-1:0] beat_count_reg;
+  reg               in_seg_reg;
+  reg               in_valid_reg;
+  reg               in_last_reg;
+  reg  [ KEY_W-1:0] in_beat_reg;
+  reg               in_beat_seg_reg;
+  reg  [BEAT_W-1:0] in_data_reg;
+
+  wire [ KEY_W-1:0] beat_index = bin_first ? {KEY_W{1'b0}} : beat_count_reg;
+  wire [BEAT_W-1:0] beat_packed;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_pack
+      assign beat_packed[lane*BIN_W+:BIN_W] = {
+        bin_data1[lane*COMPLEX_W+:COMPLEX_W], bin_data0[lane*COMPLEX_W+:COMPLEX_W]
+      };
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_count_reg <= {KEY_W{1'b0}};
+      in_seg_reg     <= 1'b0;
+      in_valid_reg   <= 1'b0;
+    end else begin
+      in_valid_reg <= bin_valid;
+      if (bin_valid) begin
+        beat_count_reg <= beat_index + 1'b1;
+        if (bin_last) begin
+          in_seg_reg <= !in_seg_reg;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    in_last_reg <= bin_last;
+    in_beat_reg <= beat_index;
+    in_beat_seg_reg <= in_seg_reg;
+    in_data_reg <= beat_packed;
+  end
+
+  assign in_seg = in_seg_reg;
+
+  // PARTNER KEY
+  // At LANES 1 bins 0 and 1,024 are paired, because they share C row 0.
+  reg               key_valid_reg;
+  reg               key_last_reg;
+  reg               key_seg_reg;
+  reg  [ KEY_W-1:0] key_beat_reg;
+  reg  [ KEY_W-1:0] key_reg;
+  reg  [ KEY_W-1:0] key_partner_reg;
+  reg  [BEAT_W-1:0] key_data_reg;
+
+  wire [ KEY_W-1:0] key = reverse_key(in_beat_reg);
+  wire              key_shared_row = (LANES == 1) && (key[KEY_W-2:0] == {(KEY_W - 1) {1'b0}});
+  wire [ KEY_W-1:0] key_partner = key_shared_row ? (key ^ HALF_KEY) : (~key + 1'b1);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      key_valid_reg <= 1'b0;
+    end else begin
+      key_valid_reg <= in_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    key_last_reg    <= in_last_reg;
+    key_seg_reg     <= in_beat_seg_reg;
+    key_beat_reg    <= in_beat_reg;
+    key_reg         <= key;
+    key_partner_reg <= key_partner;
+    key_data_reg    <= in_data_reg;
+  end
+
+  // ARRIVAL ORDER AND HOLD ADDRESS
+  // Both halves of a segment close their own pairs, so the key's low bit is
+  // dropped from the hold address.
+  reg                    hold_valid_reg;
+  reg                    hold_first_reg;
+  reg                    hold_self_reg;
+  reg                    hold_last_reg;
+  reg                    hold_seg_reg;
+  reg  [      KEY_W-1:0] hold_key_lo_reg;
+  reg  [      KEY_W-1:0] hold_key_hi_reg;
+  reg                    hold_current_lo_reg;
+  reg  [HOLD_ADDR_W-1:0] hold_addr_reg;
+  reg  [     BEAT_W-1:0] hold_data_reg;
+
+  wire [      KEY_W-1:0] partner_beat = reverse_key(key_partner_reg);
+  wire                   current_lo = !key_reg[KEY_W-1];
+  wire [      KEY_W-1:0] key_lo = current_lo ? key_reg : key_partner_reg;
+  wire [      KEY_W-1:0] key_hi = current_lo ? key_partner_reg : key_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_reg <= 1'b0;
+    end else begin
+      hold_valid_reg <= key_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    hold_first_reg      <= key_beat_reg < partner_beat;
+    hold_self_reg       <= key_beat_reg == partner_beat;
+    hold_last_reg       <= key_last_reg;
+    hold_seg_reg        <= key_seg_reg;
+    hold_key_lo_reg     <= key_lo;
+    hold_key_hi_reg     <= key_hi;
+    hold_current_lo_reg <= current_lo;
+    hold_addr_reg       <= key_lo[KEY_W-2:1];
+    hold_data_reg       <= key_data_reg;
+  end
+
+  // HOLD RAM
+  // A beat is either the first of its pair, written here, or the second,
+  // which reads its partner back, so one port carries every access.
+  wire [BEAT_W-1:0] held_beat;
+
+  bcpr_ram_sp #(
+      .WIDTH(BEAT_W),
+      .DEPTH(HOLD_DEPTH)
+  ) u_hold (
+      .clk  (clk),
+      .en   (hold_valid_reg && !hold_self_reg),
+      .we   (hold_first_reg),
+      .addr (hold_addr_reg),
+      .wdata(hold_data_reg),
+      .rdata(held_beat)
+  );
+
+  // ITEM ASSEMBLY
+  reg              match_valid_reg;
+  reg              match_self_reg;
+  reg              match_last_reg;
+  reg              match_seg_reg;
+  reg              match_current_lo_reg;
+  reg [ KEY_W-1:0] match_key_lo_reg;
+  reg [ KEY_W-1:0] match_key_hi_reg;
+  reg [BEAT_W-1:0] match_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      match_valid_reg <= 1'b0;
+    end else begin
+      match_valid_reg <= hold_valid_reg && !hold_first_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    match_self_reg       <= hold_self_reg;
+    match_last_reg       <= hold_last_reg;
+    match_seg_reg        <= hold_seg_reg;
+    match_current_lo_reg <= hold_current_lo_reg;
+    match_key_lo_reg     <= hold_key_lo_reg;
+    match_key_hi_reg     <= hold_key_hi_reg;
+    match_data_reg       <= hold_data_reg;
+  end
+
+  reg push_reg;
+  reg [ITEM_W-1:0] push_item_reg;
+
+  wire [BEAT_W-1:0] partner_data = match_self_reg ? match_data_reg : held_beat;
+  wire [ITEM_W-1:0] item = {
+    match_seg_reg,
+    match_last_reg,
+    match_self_reg,
+    match_key_hi_reg,
+    match_key_lo_reg,
+    match_current_lo_reg ? partner_data : match_data_reg,
+    match_current_lo_reg ? match_data_reg : partner_data
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_reg <= 1'b0;
+    end else begin
+      push_reg <= match_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    push_item_reg <= item;
+  end
+
+  // PAIR QUEUE
+  wire                     queue_valid;
+  wire [       ITEM_W-1:0] queue_item;
+  // Occupancy is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [QUEUE_COUNT_W-1:0] queue_count;
+  wire                     queue_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                     queue_pop;
+
+  bcpr_fifo_pr #(
+      .WIDTH(ITEM_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push_reg),
+      .push_data(push_item_reg),
+      .pop      (queue_pop),
+      .out_valid(queue_valid),
+      .out_data (queue_item),
+      .count    (queue_count),
+      .full     (queue_full)
+  );
+
+  // DISPATCH
+  // LANES 1 needs neither the partner key nor the self flag of an item
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     BEAT_W-1:0] beat_lo = queue_item[ITEM_LO+:BEAT_W];
+  wire [     BEAT_W-1:0] beat_hi = queue_item[ITEM_HI+:BEAT_W];
+  wire [      KEY_W-1:0] key_item_lo = queue_item[ITEM_KEY_LO+:KEY_W];
+  wire [      KEY_W-1:0] key_item_hi = queue_item[ITEM_KEY_HI+:KEY_W];
+  wire                   item_self = queue_item[ITEM_SELF];
+  wire                   item_last = queue_item[ITEM_LAST];
+  wire                   item_seg = queue_item[ITEM_SEG];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A LANES 4 item takes two cycles unless its beat is its own partner. A
+  // LANES 1 item is issued twice, for outputs 0 and 1, then 2 and 3.
+  reg                    phase_reg;  // second issue of the item
+  wire                   item_done;
+
+  reg  [   PAIRS*10-1:0] issue_k;
+  reg  [PAIRS*BIN_W-1:0] issue_zk;
+  reg  [PAIRS*BIN_W-1:0] issue_zn;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase_reg <= 1'b0;
+    end else if (queue_valid) begin
+      phase_reg <= !item_done;
+    end
+  end
+
+  generate
+    if (LANES == 4) begin : g_issue4
+      // Lanes of a beat with key j hold bins j, j + 1,024, j + 512 and
+      // j + 1,536. Lane 0 of the MIMO always writes spectrum bank 0 and lane
+      // 1 bank 2, and every cycle reads two different C quarters.
+      wire zero_key = (key_item_lo == {KEY_W{1'b0}});
+      wire [BIN_W-1:0] lo_lane0 = beat_lo[0*BIN_W+:BIN_W];
+      wire [BIN_W-1:0] lo_lane1 = beat_lo[1*BIN_W+:BIN_W];
+      wire [BIN_W-1:0] lo_lane2 = beat_lo[2*BIN_W+:BIN_W];
+      wire [BIN_W-1:0] lo_lane3 = beat_lo[3*BIN_W+:BIN_W];
+      wire [BIN_W-1:0] hi_lane0 = beat_hi[0*BIN_W+:BIN_W];
+      wire [BIN_W-1:0] hi_lane1 = beat_hi[1*BIN_W+:BIN_W];
+      wire [BIN_W-1:0] hi_lane2 = beat_hi[2*BIN_W+:BIN_W];
+      wire [BIN_W-1:0] hi_lane3 = beat_hi[3*BIN_W+:BIN_W];
+
+      always @(*) begin
+        if (!phase_reg) begin
+          issue_k  = {1'b1, key_item_hi, 1'b0, key_item_lo};
+          issue_zk = {hi_lane2, lo_lane0};
+          issue_zn = zero_key ? {lo_lane3, lo_lane1} : {lo_lane1, hi_lane3};
+        end else begin
+          issue_k  = {1'b1, key_item_lo, 1'b0, key_item_hi};
+          issue_zk = {lo_lane2, hi_lane0};
+          issue_zn = {hi_lane1, lo_lane3};
+        end
+      end
+
+      assign item_done = item_self || phase_reg;
+    end else begin : g_issue1
+      always @(*) begin
+        issue_k  = key_item_lo[9:0];
+        issue_zk = beat_lo;
+        issue_zn = beat_hi;
+      end
+
+      assign item_done = phase_reg;
+    end
+  endgenerate
+
+  assign queue_pop = queue_valid && item_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pair_valid <= 1'b0;
+    end else begin
+      pair_valid <= queue_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    pair_k    <= issue_k;
+    pair_zk   <= issue_zk;
+    pair_zn   <= issue_zn;
+    pair_seg  <= item_seg;
+    pair_last <= item_last && item_done;
+    pair_half <= (LANES == 1) && phase_reg;
+  end
+
+endmodule

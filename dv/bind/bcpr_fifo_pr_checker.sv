@@ -1,0 +1,63 @@
+// Protocol and occupancy assertions for bcpr_fifo_pr
+module bcpr_fifo_pr_checker #(
+    parameter integer WIDTH = 32,
+    parameter integer DEPTH = 64
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       push,
+    input logic [          WIDTH-1:0] push_data,
+    input logic                       pop,
+    input logic                       out_valid,
+    input logic [          WIDTH-1:0] out_data,
+    input logic [$clog2(DEPTH+1)-1:0] count,
+    input logic                       full
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // CALLER RULES
+  a_push_not_full :
+  assert property (push |-> !full)
+  else $error("push while full");
+  a_pop_valid :
+  assert property (pop |-> out_valid)
+  else $error("pop while the head is empty");
+
+  // OCCUPANCY
+  a_count_bound :
+  assert property (count <= DEPTH);
+  a_full_count :
+  assert property (full == (count == DEPTH));
+  a_count_step :
+  assert property ($past(rst_n) |-> count == $past(count) + $past(push) - $past(pop))
+  else $error("count does not follow push and pop");
+  a_empty_head :
+  assert property (count == 0 |-> !out_valid);
+
+  // HEAD
+  a_head_hold :
+  assert property (out_valid && !pop |=> out_valid && out_data == $past(out_data))
+  else $error("head changed without a pop");
+  a_push_latency :
+  assert property (count == 0 && push |-> ##[1:3] out_valid)
+  else $error("pushed entry not at the head within three cycles");
+
+endmodule
+
+bind bcpr_fifo_pr bcpr_fifo_pr_checker #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_fifo_pr_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (push),
+    .push_data(push_data),
+    .pop      (pop),
+    .out_valid(out_valid),
+    .out_data (out_data),
+    .count    (count),
+    .full     (full)
+);

@@ -31,8 +31,11 @@ clock or reset domain, so a reset always applies to the whole slice.
      - 1, 4
      - Symbol times per beat. The synthesis build uses 4, the layout build 1.
 
-While ``rst_n`` is low, ``s_axis_tready``, ``m_axis_tvalid`` and
-``s_apb_pready`` are low, so no port accepts or offers a transfer. Reset
+``s_axis_tready`` is low in every cycle in which ``rst_n`` is low.
+``m_axis_tvalid`` and ``s_apb_pready`` are registered, so they go low at the
+first rising edge with ``rst_n`` low and stay low until the first rising edge
+with ``rst_n`` high. No port therefore accepts or offers a transfer while the
+slice is in reset. Reset
 clears all control state: every segment in flight is dropped, the staged,
 pending and committed modes return to their reset values, the events,
 counters, interrupt enables and capture state are cleared, and the active
@@ -175,7 +178,9 @@ Input framing and admission
 
 A segment is 2,048 / LANES beats. The beat with SOS set is its first beat,
 symbol times 0 to LANES - 1. The first beat is accepted only when the slice
-can admit a segment. Until then ``s_axis_tready`` is low. The other beats of a
+can admit a segment. Until then ``s_axis_tready`` is low. Because of this,
+``s_axis_tready`` depends in the same cycle on ``s_axis_tvalid`` and on the
+SOS bit of the beat offered, which AXI4-Stream allows. The other beats of a
 segment can see ``s_axis_tready`` low for a few cycles too, so the source must
 follow the AXI4-Stream rule and hold the beat. Admission takes the modes that
 were last committed (see Modes and commit) and the beat's PINDEX and PHASE.
@@ -664,7 +669,7 @@ APB errors
 
 Every access completes. The following end with PSLVERR and change nothing:
 
-- an address outside the map above;
+- an address outside the map above, or one that is not a multiple of 4;
 - a write with PSTRB other than 0xF;
 - a write to a read-only register or to the capture memory;
 - a table access while SWAP_PENDING or SHADOW_BUSY is set;

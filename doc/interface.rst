@@ -266,7 +266,7 @@ For symbol k and subcarrier q, with X and Y samples (xr, xi) and (yr, yi):
 
 - S = xr^2 + xi^2 + yr^2 + yi^2 (unsigned, up to 2^20)
 - I16[k][q] = min(floor(S / 16), 32,767); INT_SAT is set when S / 16
-  exceeds 32,767 for any symbol of the segment.
+  exceeds 32,767 (S > 524,272) for any symbol of the segment.
 
 Forward FFTs
 ~~~~~~~~~~~~

@@ -41,6 +41,7 @@ rtl/bcpr_wiener.v
 rtl/bcpr_wiener_csa.v
 rtl/bcpr_wiener_dtable.v
 rtl/bcpr_wiener_mac.v
+rtl/bcpr_wiener_mult.v
 rtl/bcpr_wiener_norm.v
 rtl/bcpr_wiener_rotate.v
 rtl/bcpr_window_check.v

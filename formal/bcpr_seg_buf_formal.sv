@@ -1,0 +1,236 @@
+// Formal harness for bcpr_seg_buf at LANES 4 with a reference slot model and a watched beat
+`include "bcpr_defines.vh"
+
+module bcpr_seg_buf_formal (
+    input logic clk,
+    input logic rst_n,
+
+    // SOURCE, FREE
+    input logic                             s_axis_tvalid,
+    input logic [4*8*`BCPR_IN_SAMPLE_W-1:0] s_axis_tpayload,
+    input logic [        `BCPR_TUSER_W-1:0] s_axis_tuser,
+    input logic [          `BCPR_CFG_W-1:0] cfg_next,
+    input logic                             watch_now,        // tag this accepted beat
+
+    // DOWNSTREAM, FREE
+    input logic       spec_release,
+    input logic       store_rd_en,
+    input logic [2:0] store_rd_slot,
+    input logic [8:0] store_rd_addr,
+    input logic       store_release
+);
+
+  localparam integer LANES = 4;
+  localparam integer BEAT_W = LANES * 8 * `BCPR_IN_SAMPLE_W;
+  localparam integer BEATS = `BCPR_NFFT / LANES;
+  localparam [9:0] LAST_BEAT = BEATS - 1;
+  localparam integer SLOTS = `BCPR_STORE_SLOTS;
+  localparam [1:0] ST_FREE = 2'd0;
+  localparam [1:0] ST_WRITE = 2'd1;
+  localparam [1:0] ST_READ = 2'd2;
+
+  // The watched beat alone carries bit 0
+  wire  [      BEAT_W-1:0] s_axis_tdata = {s_axis_tpayload[BEAT_W-1:1], watch_now};
+
+  logic                    s_axis_tready;
+  logic                    admit;
+  logic [             3:0] admit_seq;
+  logic                    fft_in_valid;
+  logic [      BEAT_W-1:0] fft_in_data;
+  logic                    fft_in_first;
+  logic                    fft_in_last;
+  logic [`BCPR_DESC_W-1:0] fft_in_desc;
+  logic [      BEAT_W-1:0] store_rd_data;
+  logic evt_frame_short, evt_frame_orphan, evt_window_illegal;
+
+  bcpr_seg_buf #(
+      .LANES(LANES)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axis_tvalid     (s_axis_tvalid),
+      .s_axis_tready     (s_axis_tready),
+      .s_axis_tdata      (s_axis_tdata),
+      .s_axis_tuser      (s_axis_tuser),
+      .cfg_next          (cfg_next),
+      .admit             (admit),
+      .admit_seq         (admit_seq),
+      .fft_in_valid      (fft_in_valid),
+      .fft_in_data       (fft_in_data),
+      .fft_in_first      (fft_in_first),
+      .fft_in_last       (fft_in_last),
+      .fft_in_desc       (fft_in_desc),
+      .spec_release      (spec_release),
+      .store_rd_en       (store_rd_en),
+      .store_rd_slot     (store_rd_slot),
+      .store_rd_addr     (store_rd_addr),
+      .store_rd_data     (store_rd_data),
+      .store_release     (store_release),
+      .evt_frame_short   (evt_frame_short),
+      .evt_frame_orphan  (evt_frame_orphan),
+      .evt_window_illegal(evt_window_illegal)
+  );
+
+  wire                          accept = s_axis_tvalid && s_axis_tready;
+  wire                          sos = s_axis_tuser[`BCPR_TU_SOS];
+  wire                          write = dut.u_store.wr_en;
+  wire  [                  2:0] write_slot = dut.u_store.wr_slot;
+
+  // REFERENCE SLOT MODEL
+  // Slots are taken round robin at admission, pass to the reader with the
+  // segment's last store write and come back in order at store_release.
+  logic [                  1:0] slot_state_reg                                     [0:SLOTS-1];
+  logic [                  2:0] alloc_reg;
+  logic [                  2:0] release_reg;
+  logic [                  1:0] spec_used_reg;
+  logic [                  9:0] fft_count_reg;  // fft_in beats of the open segment
+  logic                         watch_done_reg;
+  logic                         past_watch_reg;
+  logic                         past_watch_body_reg;
+  logic [`BCPR_IN_SAMPLE_W-1:0] past_watch_sample_reg;
+  logic                         past_valid_reg = 1'b0;
+
+  function automatic [2:0] next_slot(input [2:0] slot);
+    next_slot = (slot == SLOTS - 1) ? 3'd0 : slot + 3'd1;
+  endfunction
+
+  function automatic [2:0] slot_offset(input [2:0] slot, input [2:0] base);
+    slot_offset = (slot >= base) ? slot - base : slot + 3'(SLOTS) - base;
+  endfunction
+
+  wire [2:0] busy_slots = 3'(slot_state_reg[0] != ST_FREE) + 3'(slot_state_reg[1] != ST_FREE) +
+      3'(slot_state_reg[2] != ST_FREE) + 3'(slot_state_reg[3] != ST_FREE) +
+      3'(slot_state_reg[4] != ST_FREE);
+
+  integer slot;
+  always @(posedge clk) begin
+    past_valid_reg <= 1'b1;
+    past_watch_reg <= rst_n && watch_now;
+    past_watch_body_reg <= rst_n && watch_now && (sos || dut.open_reg);
+    past_watch_sample_reg <= s_axis_tdata[`BCPR_IN_SAMPLE_W-1:0];
+    if (!rst_n) begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) slot_state_reg[slot] <= ST_FREE;
+      alloc_reg      <= 3'd0;
+      release_reg    <= 3'd0;
+      spec_used_reg  <= 2'd0;
+      fft_count_reg  <= 10'd0;
+      watch_done_reg <= 1'b0;
+    end else begin
+      if (write && dut.beat_last_reg) slot_state_reg[write_slot] <= ST_READ;
+      if (store_release) begin
+        slot_state_reg[release_reg] <= ST_FREE;
+        release_reg <= next_slot(release_reg);
+      end
+      if (admit) begin
+        slot_state_reg[alloc_reg] <= ST_WRITE;
+        alloc_reg <= next_slot(alloc_reg);
+      end
+      spec_used_reg <= spec_used_reg + admit - spec_release;
+      if (fft_in_valid) fft_count_reg <= fft_in_last ? 10'd0 : fft_count_reg + 10'd1;
+      if (watch_now) watch_done_reg <= 1'b1;
+    end
+  end
+
+  // ENVIRONMENT
+  always @(*) begin
+    if (!past_valid_reg) assume (!rst_n);
+
+    // The reader releases only a slot it owns, the oldest, and a spectrum
+    // credit only for a reserved slot
+    if (store_release) assume (rst_n && slot_state_reg[release_reg] == ST_READ);
+    if (spec_release) assume (rst_n && spec_used_reg != 2'd0);
+
+    // One watched beat, taken at its acceptance
+    if (watch_now) assume (accept && !watch_done_reg);
+  end
+
+  // PROPERTIES
+  always @(posedge clk) begin
+    if (past_valid_reg) begin
+      // No ready in reset
+      a_ready_reset : assert (rst_n || !s_axis_tready);
+    end
+
+    if (past_valid_reg && rst_n) begin
+      // Store slots
+      if (write) begin
+        a_write_owned : assert (slot_state_reg[write_slot] == ST_WRITE);
+      end
+      if (admit) begin
+        a_admit_slot : assert (busy_slots < SLOTS && slot_state_reg[alloc_reg] == ST_FREE);
+        a_admit_credit : assert (spec_used_reg < `BCPR_SPEC_SLOTS);
+      end
+      a_store_used : assert (dut.store_used_reg == busy_slots);
+      a_credit : assert ({1'b0, dut.credit_reg} == `BCPR_SPEC_SLOTS - spec_used_reg);
+      a_next_slot : assert (dut.store_next_reg == alloc_reg);
+
+      // Segment framing on fft_in
+      if (fft_in_valid) begin
+        a_first_place : assert (fft_in_first == (fft_count_reg == 10'd0));
+        a_last_place : assert (fft_in_last == (fft_count_reg == LAST_BEAT));
+      end
+
+      // The watched beat reaches fft_in exactly once, in the next cycle,
+      // unless it was an orphan
+      if (fft_in_valid && fft_in_data[0]) begin
+        a_watch_only : assert (past_watch_body_reg);
+      end
+      if (past_watch_body_reg) begin
+        a_watch_arrives :
+        assert (fft_in_valid && fft_in_data[`BCPR_IN_SAMPLE_W-1:0] == past_watch_sample_reg);
+      end
+
+      // Helpers for the induction
+      a_alloc_range : assert (alloc_reg < SLOTS && release_reg < SLOTS);
+      a_alloc_ahead :
+      assert (slot_offset(
+          alloc_reg, release_reg
+      ) == busy_slots || (busy_slots == SLOTS && alloc_reg == release_reg));
+      a_busy_run0 :
+      assert ((slot_state_reg[0] != ST_FREE) == (slot_offset(3'd0, release_reg) < busy_slots));
+      a_busy_run1 :
+      assert ((slot_state_reg[1] != ST_FREE) == (slot_offset(3'd1, release_reg) < busy_slots));
+      a_busy_run2 :
+      assert ((slot_state_reg[2] != ST_FREE) == (slot_offset(3'd2, release_reg) < busy_slots));
+      a_busy_run3 :
+      assert ((slot_state_reg[3] != ST_FREE) == (slot_offset(3'd3, release_reg) < busy_slots));
+      a_busy_run4 :
+      assert ((slot_state_reg[4] != ST_FREE) == (slot_offset(3'd4, release_reg) < busy_slots));
+      a_admit_ok :
+      assert (dut.admit_ok_reg == (busy_slots != SLOTS && spec_used_reg != `BCPR_SPEC_SLOTS));
+      a_spec_range : assert (spec_used_reg <= `BCPR_SPEC_SLOTS);
+      a_count_range : assert (fft_count_reg <= LAST_BEAT);
+      a_flags_valid : assert (fft_in_valid || !(fft_in_first || fft_in_last));
+      a_writer_open : assert (!dut.open_reg || slot_state_reg[dut.seg_store_reg] == ST_WRITE);
+      if (dut.open_reg) begin
+        a_beat_count : assert (dut.beat_reg == 9'(fft_count_reg + fft_in_valid));
+        a_open_slot : assert (next_slot(dut.seg_store_reg) == alloc_reg);
+        a_open_mask : assert (&dut.seg_mask_reg[`BCPR_IN_SAMPLE_W-1:0]);
+        a_open_started : assert (dut.beat_reg != 9'd0);
+        a_open_first : assert (fft_count_reg != 10'd0 || (fft_in_valid && fft_in_first));
+      end
+      if (!dut.open_reg) begin
+        a_closed_count : assert (fft_count_reg == 10'd0 || (fft_in_valid && fft_in_last));
+      end
+      if (fft_in_valid && fft_in_last) begin
+        a_last_closed : assert (!dut.open_reg);
+      end
+      if (fft_in_valid && !fft_in_last) begin
+        a_open_mid : assert (dut.open_reg);
+      end
+      if (fft_in_valid) begin
+        a_write_slot : assert (slot_state_reg[write_slot] == ST_WRITE);
+      end
+    end
+  end
+
+  // REACHABILITY
+  always @(posedge clk) begin
+    if (past_valid_reg && rst_n) begin
+      c_admit : cover (admit && dut.credit_reg == `BCPR_SPEC_SLOTS);
+      c_watch : cover (past_watch_body_reg && fft_in_valid);
+      c_pad : cover (dut.pad_reg);
+    end
+  end
+
+endmodule

@@ -1,0 +1,34 @@
+# Formal proofs with SymbiYosys; run from the repository root
+BUILD ?= build
+FORMAL_BUILD := $(abspath $(BUILD))/formal
+FORMAL_JOBS := \
+  regs.prove regs.cover \
+  out.credit out.watch out.drain out.cover \
+  seg_buf.prove seg_buf.cover \
+  int_fft.bmc
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
+
+formal: $(addprefix formal-,$(FORMAL_JOBS))
+
+# Every task must end in PASS. A bounded task reports the depth from its
+# .sby file, and an undecided induction or an unreached cover fails like a
+# counterexample does.
+$(addprefix formal-,$(FORMAL_JOBS)): formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@job=$*; file=$${job%%.*}; task=$${job#*.}; \
+	  dir=$(FORMAL_BUILD)/$${file}_$${task}; \
+	  mode=$$(sed -n "s/^$$task: mode //p" formal/$$file.sby); \
+	  depth=$$(sed -n "s/^$$task: depth //p" formal/$$file.sby); \
+	  case $$mode in \
+	    bmc) scope="bounded to depth $$depth" ;; \
+	    prove) scope="unbounded, k-induction" ;; \
+	    *) scope="covers within depth $$depth" ;; \
+	  esac; \
+	  if (cd formal && timeout 600 sby -f -d $$dir $$file.sby $$task) > $$dir.log 2>&1; then \
+	    echo "formal $$file $$task: PASS, $$scope"; \
+	  else \
+	    echo "formal $$file $$task: FAIL, $$scope, see $$dir.log"; \
+	    grep -E "failed assertion|unreached cover|DONE" $$dir.log | sed 's/^/  /'; \
+	    exit 1; \
+	  fi

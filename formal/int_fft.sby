@@ -1,0 +1,40 @@
+# Fixed fft_in to bin latency of the intensity FFT unit at LANES 4. The
+# transform is cut to 64 points, so a block is 16 beats and the latency
+# 39 cycles. The bin data takes no part, so only the control remains.
+# PDR did not converge within minutes, so the check is bounded.
+[tasks]
+bmc
+
+[options]
+bmc: mode bmc
+bmc: depth 80
+
+[engines]
+bmc: abc bmc3
+
+[script]
+read_slang --single-unit -D FORMAL -D SMALL_LOG2_NFFT=6 -I . bcpr_defines_small.vh bcpr_ram_sp.v bcpr_fifo_pr.v bcpr_fft_round.v bcpr_fft_delay.v bcpr_fft_sdf_ctrl.v bcpr_twiddle_rom.v bcpr_cmul.v bcpr_fft_dif_stage.v bcpr_fft_beat_stage.v bcpr_fft_fwd.v bcpr_int_fft.v bcpr_int_fft_formal.sv --top bcpr_int_fft_formal
+prep -top bcpr_int_fft_formal
+memory_map
+opt_clean
+setundef -undriven -anyseq
+techmap
+opt -fast
+setundef -anyseq
+opt_clean
+
+[files]
+../rtl/bcpr_defines.vh
+bcpr_defines_small.vh
+../rtl/bcpr_ram_sp.v
+../rtl/bcpr_fifo_pr.v
+../rtl/bcpr_fft_round.v
+../rtl/bcpr_fft_delay.v
+../rtl/bcpr_fft_sdf_ctrl.v
+../rtl/bcpr_twiddle_rom.v
+../rtl/bcpr_cmul.v
+../rtl/bcpr_fft_dif_stage.v
+../rtl/bcpr_fft_beat_stage.v
+../rtl/bcpr_fft_fwd.v
+../rtl/bcpr_int_fft.v
+bcpr_int_fft_formal.sv

@@ -48,9 +48,9 @@ module bcpr_fd_mimo #(
 
   // Pipeline positions after the pair register
   localparam integer AT_MAC = 1;
-  localparam integer AT_SHIFT_INDEX = 3;
-  localparam integer AT_REPACK = 9;
-  localparam integer AT_WRITE = 10;
+  localparam integer AT_SHIFT_INDEX = 4;
+  localparam integer AT_REPACK = 12;
+  localparam integer AT_WRITE = 14;
 
   // Control bus fields
   localparam integer CTL_K = 0;
@@ -167,12 +167,13 @@ module bcpr_fd_mimo #(
       wire [9:0] issue_k = pair_k[lane*10+:10];
       wire [9:0] mac_k = control_pipe_reg[AT_MAC][CTL_K+lane*10+:10];
       wire [9:0] shift_k = shift_k_all[lane*10+:10];
-      wire [9:0] repack_k = control_pipe_reg[AT_REPACK][CTL_K+lane*10+:10];
+      wire [9:0] before_repack_k = control_pipe_reg[AT_REPACK-1][CTL_K+lane*10+:10];
       wire [9:0] write_k = control_write[CTL_K+lane*10+:10];
       wire [9:0] write_mirror = ~write_k + 1'b1;
 
       wire [F_W-1:0] f;
       wire [T_W-1:0] t;
+      wire [T_W-1:0] t_copy;
       wire [T_W-1:0] t_shift;
       wire [MAC_ROW_W-1:0] mac_row;
       wire [REPACK_W-1:0] yk;
@@ -201,7 +202,8 @@ module bcpr_fd_mimo #(
           .c_row  (mac_row),
           .f      (f),
           .special(mac_k == 10'd0),
-          .t      (t)
+          .t      (t),
+          .t_copy (t_copy)
       );
 
       bcpr_fd_shift #(
@@ -212,15 +214,24 @@ module bcpr_fd_mimo #(
           .m      (shift_m),
           .special(shift_k == 10'd0),
           .t      (t),
+          .t_copy (t_copy),
           .t_shift(t_shift)
       );
+
+      // The repack flag selects the operands of every repack adder, so it is
+      // decoded a cycle early and leaves a register.
+      reg repack_special_reg;
+
+      always @(posedge clk) begin
+        repack_special_reg <= (before_repack_k == 10'd0);
+      end
 
       bcpr_fd_repack #(
           .SPECTRA(SPECTRA)
       ) u_repack (
           .clk    (clk),
           .t_shift(t_shift),
-          .special(repack_k == 10'd0),
+          .special(repack_special_reg),
           .yk     (yk),
           .yn     (yn)
       );

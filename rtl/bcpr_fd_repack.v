@@ -34,19 +34,35 @@ module bcpr_fd_repack #(
       wire [TW-1:0] odd_real = t_shift[2*TW*(2*spectrum+1)+:TW];
       wire [TW-1:0] odd_imag = t_shift[2*TW*(2*spectrum+1)+TW+:TW];
 
-      wire [  TW:0] k_real = {even_real[TW-1], even_real} - {odd_imag[TW-1], odd_imag};
-      wire [  TW:0] k_imag = {even_imag[TW-1], even_imag} + {odd_real[TW-1], odd_real};
-      wire [  TW:0] n_real = {even_real[TW-1], even_real} + {odd_imag[TW-1], odd_imag};
-      wire [  TW:0] n_imag = {odd_real[TW-1], odd_real} - {even_imag[TW-1], even_imag};
+      // SUMS
+      // The special bins pass their words through the same adders with the
+      // other operand masked, so the saturation stage needs no bypass.
+      wire [  TW:0] even_real_wide = {even_real[TW-1], even_real};
+      wire [  TW:0] even_imag_wide = {even_imag[TW-1], even_imag};
+      wire [  TW:0] odd_real_wide = {odd_real[TW-1], odd_real};
+      wire [  TW:0] odd_imag_wide = {odd_imag[TW-1], odd_imag};
+      wire [  TW:0] k_imag_base = special ? {(TW + 1) {1'b0}} : even_imag_wide;
+      wire [  TW:0] k_real_other = special ? {(TW + 1) {1'b0}} : odd_imag_wide;
+      wire [  TW:0] n_real_base = special ? even_imag_wide : even_real_wide;
+      wire [  TW:0] n_imag_base = special ? odd_imag_wide : odd_real_wide;
+      wire [  TW:0] n_imag_other = special ? {(TW + 1) {1'b0}} : even_imag_wide;
+
+      reg  [  TW:0] k_real_reg;
+      reg  [  TW:0] k_imag_reg;
+      reg  [  TW:0] n_real_reg;
+      reg  [  TW:0] n_imag_reg;
 
       always @(posedge clk) begin
-        if (special) begin
-          yk[2*TW*spectrum+:2*TW] <= {odd_real, even_real};
-          yn[2*TW*spectrum+:2*TW] <= {odd_imag, even_imag};
-        end else begin
-          yk[2*TW*spectrum+:2*TW] <= {saturate(k_imag), saturate(k_real)};
-          yn[2*TW*spectrum+:2*TW] <= {saturate(n_imag), saturate(n_real)};
-        end
+        k_real_reg <= even_real_wide - k_real_other;
+        k_imag_reg <= k_imag_base + odd_real_wide;
+        n_real_reg <= n_real_base + k_real_other;
+        n_imag_reg <= n_imag_base - n_imag_other;
+      end
+
+      // SATURATION
+      always @(posedge clk) begin
+        yk[2*TW*spectrum+:2*TW] <= {saturate(k_imag_reg), saturate(k_real_reg)};
+        yn[2*TW*spectrum+:2*TW] <= {saturate(n_imag_reg), saturate(n_real_reg)};
       end
     end
   endgenerate

@@ -1,0 +1,33 @@
+#!/usr/bin/env bash
+# Runs the bcpr_wiener unit test against the Python reference at LANES 1 and 4
+set -euo pipefail
+cd "$(dirname "$0")/../../.."
+build=build/stage2/wiener
+mkdir -p "$build"
+seeds=${SEEDS:-"1 2 3"}
+status=0
+
+sources=(
+  rtl/bcpr_ram_sp.v rtl/bcpr_pilot_delay.v rtl/bcpr_rsqrt_rom.v rtl/bcpr_wiener_csa.v
+  rtl/bcpr_wiener_mac.v rtl/bcpr_wiener_norm.v rtl/bcpr_wiener_mult.v rtl/bcpr_wiener_rotate.v
+  rtl/bcpr_wiener_dtable.v rtl/bcpr_wiener.v
+)
+
+for lanes in 1 4; do
+  for seed in $seeds; do
+    vectors="$build/vectors_lanes${lanes}_seed${seed}"
+    log="$build/wiener_lanes${lanes}_seed${seed}.log"
+    python3 dv/unit/wiener/wiener_ref.py --lanes "$lanes" --seed "$seed" --segments 60 \
+      --out "$vectors" >/dev/null
+    rc=0
+    tools/sim --seed "$seed" --random-init "$seed" --top tb_wiener -I rtl -D TB_LANES="$lanes" "${sources[@]}" \
+      dv/bind/bcpr_wiener_checker.sv dv/unit/wiener/tb_wiener.sv +dir="$vectors" >"$log" 2>&1 || rc=$?
+    if [ "$rc" -eq 0 ] && grep -q '^1 passed, 0 failed$' "$log"; then
+      echo "bcpr_wiener LANES $lanes seed $seed: pass ($(grep -Eo '^[0-9]+ beats' "$log"))"
+    else
+      echo "bcpr_wiener LANES $lanes seed $seed: FAIL, see $log"
+      status=1
+    fi
+  done
+done
+exit $status

@@ -389,7 +389,8 @@ Pilot n of a segment uses pilot-table entry e = (PINDEX + n) mod 256. Bits
 2c and 2c + 1 of the entry are bI and bQ of component c, and the pilot
 symbol is q = (1 - 2 bI, 1 - 2 bQ). The preliminary estimate is
 v[n][c] = y[p(n)][c] conj(q), that is
-(y_r q_r + y_i q_i, y_i q_r - y_r q_i), exact in 13 bits.
+(sat_13(y_r q_r + y_i q_i), sat_13(y_i q_r - y_r q_i)). The saturation acts
+only when both parts of y are -2,048 and the sum reaches 4,096.
 
 Wiener estimate
 ~~~~~~~~~~~~~~~
@@ -458,7 +459,9 @@ Registers
 
 The APB data bus is 32 bits and every register and table word is 32 bits at
 a 4-byte aligned address. Registers answer without wait states. Table and
-capture accesses insert wait states.
+capture accesses insert wait states. In the LANES 1 build a D table access
+shares the table's port with the datapath and can wait until the window in
+progress has left stage 2 (up to about 1,600 cycles).
 
 .. list-table::
    :header-rows: 1

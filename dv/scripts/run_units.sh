@@ -1,0 +1,43 @@
+#!/usr/bin/env bash
+# Runs the reference-model self-checks and every unit testbench; any failure fails the run
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+export BUILD=${BUILD:-build}
+mkdir -p "$BUILD/units"
+
+declare -a names=(model fifo seg_buf fft int_fft fd_mimo theta pilot wiener out regs)
+declare -A commands=(
+  [model]="python3 model/test_model.py"
+  [fifo]="bash dv/unit/fifo/run.sh"
+  [seg_buf]="bash dv/unit/seg_buf/run.sh"
+  [fft]="python3 dv/unit/fft/run_fft.py"
+  [int_fft]="python3 dv/unit/fft/run_int_fft.py"
+  [fd_mimo]="bash dv/unit/fd_mimo/run.sh"
+  [theta]="bash dv/unit/theta/run.sh"
+  [pilot]="bash dv/unit/pilot/run.sh"
+  [wiener]="bash dv/unit/wiener/run.sh"
+  [out]="bash dv/unit/out/run.sh"
+  [regs]="bash dv/unit/regs/run.sh"
+)
+
+selected=("$@")
+[ ${#selected[@]} -eq 0 ] && selected=("${names[@]}")
+
+passed=0
+failed=0
+pids=()
+for name in "${selected[@]}"; do
+  ( start=$(date +%s)
+    if ${commands[$name]} > "$BUILD/units/$name.log" 2>&1; then
+      echo "PASS unit $name ($(( $(date +%s) - start )) s)"
+    else
+      echo "FAIL unit $name, see $BUILD/units/$name.log"
+      exit 1
+    fi ) &
+  pids+=($!)
+done
+for pid in "${pids[@]}"; do
+  if wait "$pid"; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,87 @@
+// APB4 master with setup and access phases
+`timescale 1ns / 1ps
+`include "bcpr_defines.vh"
+
+module bcpr_tb_apb_master (
+    input  logic                        clk,
+    output logic                        psel,
+    output logic                        penable,
+    output logic                        pwrite,
+    output logic [`BCPR_APB_ADDR_W-1:0] paddr,
+    output logic [                31:0] pwdata,
+    output logic [                 3:0] pstrb,
+    output logic [                 2:0] pprot,
+    input  logic [                31:0] prdata,
+    input  logic                        pready,
+    input  logic                        pslverr
+);
+
+  int accesses;
+  int max_waits;
+
+  initial begin
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    accesses = 0;
+    max_waits = 0;
+  end
+
+  // ONE TRANSFER
+  // Called in the time step of a rising edge, so that the setup phase
+  // occupies the next cycle.
+  task automatic access (input bit write, input logic [`BCPR_APB_ADDR_W-1:0] addr,
+                         input logic [31:0] wdata, input logic [3:0] strb,
+                         output logic [31:0] rdata, output bit err);
+    int waits;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= addr;
+    pwdata <= write ? wdata : 32'($urandom);
+    pstrb <= write ? strb : 4'h0;
+    pprot <= 3'($urandom);
+    @(posedge clk);
+    penable <= 1'b1;
+    waits = 0;
+
+    // Completion is sampled at the falling edge, where the slave outputs are
+    // settled whatever order the simulator resumes processes in at the rising edge.
+    forever begin
+      bit done;
+      @(negedge clk);
+      done  = (pready === 1'b1);
+      rdata = prdata;
+      err   = (pslverr === 1'b1);
+      @(posedge clk);
+      if (done) break;
+      waits++;
+    end
+    psel <= 1'b0;
+    penable <= 1'b0;
+    pwdata <= 32'($urandom);
+    paddr <= `BCPR_APB_ADDR_W'($urandom);
+    accesses++;
+    if (waits > max_waits) max_waits = waits;
+
+    // One idle cycle between transfers, so that the release above is never
+    // overridden in the same time step by the next setup phase.
+    @(posedge clk);
+  endtask
+
+  task automatic write(input logic [`BCPR_APB_ADDR_W-1:0] addr, input logic [31:0] data,
+                       input logic [3:0] strb, output bit err);
+    logic [31:0] unused;
+    access (1'b1, addr, data, strb, unused, err);
+  endtask
+
+  task automatic read(input logic [`BCPR_APB_ADDR_W-1:0] addr, output logic [31:0] data,
+                      output bit err);
+    access (1'b0, addr, 32'h0, 4'h0, data, err);
+  endtask
+
+endmodule

@@ -1,0 +1,451 @@
+// Top-level testbench: runs one case directory against bcpr_top
+`timescale 1ns / 1ps
+`include "bcpr_defines.vh"
+
+`ifndef TB_LANES
+`define TB_LANES 4
+`endif
+
+module tb_top;
+
+  parameter integer LANES = `TB_LANES;
+
+  localparam integer IN_BEAT_W = LANES * 8 * `BCPR_IN_SAMPLE_W;
+  localparam integer OUT_BEAT_W = LANES * 8 * `BCPR_OUT_SAMPLE_W;
+  localparam integer SEG_BEATS = `BCPR_NFFT / LANES;
+  localparam integer LATENCY_LIMIT = 1600;
+  localparam integer DRAIN_CYCLES = 3000;
+  localparam integer REPORT_LIMIT = 20;
+  localparam integer CAPTURE_INT_WORDS = 4096;
+  localparam integer CAPTURE_EST_WORDS = 1024;
+
+  // CLOCK AND RESET
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.125 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT PORTS
+  logic                        s_axis_tvalid;
+  logic                        s_axis_tready;
+  logic [       IN_BEAT_W-1:0] s_axis_tdata;
+  logic [   `BCPR_TUSER_W-1:0] s_axis_tuser;
+  logic                        m_axis_tvalid;
+  logic                        m_axis_tready;
+  logic [      OUT_BEAT_W-1:0] m_axis_tdata;
+  logic [         LANES*8-1:0] m_axis_tuser;
+  logic                        m_axis_tlast;
+  logic                        s_apb_psel;
+  logic                        s_apb_penable;
+  logic                        s_apb_pwrite;
+  logic [`BCPR_APB_ADDR_W-1:0] s_apb_paddr;
+  logic [                31:0] s_apb_pwdata;
+  logic [                 3:0] s_apb_pstrb;
+  logic [                 2:0] s_apb_pprot;
+  logic [                31:0] s_apb_prdata;
+  logic                        s_apb_pready;
+  logic                        s_apb_pslverr;
+  logic                        irq;
+
+  bcpr_top #(
+      .LANES(LANES)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tuser (s_axis_tuser),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tuser (m_axis_tuser),
+      .m_axis_tlast (m_axis_tlast),
+      .s_apb_psel   (s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite (s_apb_pwrite),
+      .s_apb_paddr  (s_apb_paddr),
+      .s_apb_pwdata (s_apb_pwdata),
+      .s_apb_pstrb  (s_apb_pstrb),
+      .s_apb_pprot  (s_apb_pprot),
+      .s_apb_prdata (s_apb_prdata),
+      .s_apb_pready (s_apb_pready),
+      .s_apb_pslverr(s_apb_pslverr),
+      .irq          (irq)
+  );
+
+  // BUS-FUNCTIONAL MODELS
+  bcpr_tb_axis_source #(
+      .LANES(LANES)
+  ) u_source (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cycle (cycle),
+      .tvalid(s_axis_tvalid),
+      .tready(s_axis_tready),
+      .tdata (s_axis_tdata),
+      .tuser (s_axis_tuser)
+  );
+
+  bcpr_tb_axis_sink u_sink (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tready(m_axis_tready)
+  );
+
+  bcpr_tb_apb_master u_apb (
+      .clk    (clk),
+      .psel   (s_apb_psel),
+      .penable(s_apb_penable),
+      .pwrite (s_apb_pwrite),
+      .paddr  (s_apb_paddr),
+      .pwdata (s_apb_pwdata),
+      .pstrb  (s_apb_pstrb),
+      .pprot  (s_apb_pprot),
+      .prdata (s_apb_prdata),
+      .pready (s_apb_pready),
+      .pslverr(s_apb_pslverr)
+  );
+
+  bcpr_tb_scoreboard #(
+      .LANES(LANES)
+  ) u_scoreboard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cycle (cycle),
+      .tvalid(m_axis_tvalid),
+      .tready(m_axis_tready),
+      .tdata (m_axis_tdata),
+      .tuser (m_axis_tuser),
+      .tlast (m_axis_tlast)
+  );
+
+  // RESULTS OF THE CONTROL THREAD AND MEASUREMENTS
+  int n_pass;
+  int n_fail;
+  string case_dir;
+  longint timeout_cycles;
+  int check_latency;
+  int check_throughput;
+
+  task automatic fail(input string message);
+    n_fail++;
+    if (n_fail <= REPORT_LIMIT) $display("[%0t] FAIL: %s", $time, message);
+  endtask
+
+  task automatic check(input bit ok, input string message);
+    if (ok) n_pass++;
+    else fail(message);
+  endtask
+
+  // APB COMMANDS
+  task automatic apb_write(input logic [31:0] addr, input logic [31:0] data, input bit want_err,
+                           input logic [3:0] strb);
+    bit err;
+    u_apb.write(addr[`BCPR_APB_ADDR_W-1:0], data, strb, err);
+    check(
+        err == want_err, $sformatf(
+        "apb_write %05h %08h strobes %h: PSLVERR %0d, expected %0d", addr, data, strb, err, want_err
+        ));
+  endtask
+
+  task automatic apb_read(input logic [31:0] addr, input logic [31:0] data, input logic [31:0] mask,
+                          input bit want_err);
+    bit err;
+    logic [31:0] value;
+    u_apb.read(addr[`BCPR_APB_ADDR_W-1:0], value, err);
+    check(err == want_err, $sformatf("apb_read %05h: PSLVERR %0d, expected %0d", addr, err, want_err
+          ));
+    if (!want_err) begin
+      check((value & mask) === (data & mask), $sformatf(
+            "apb_read %05h: %08h under mask %08h, expected %08h", addr, value, mask, data & mask));
+    end
+  endtask
+
+  task automatic check_events(input logic [31:0] mask);
+    bit err;
+    logic [31:0] value;
+    u_apb.read(`BCPR_REG_EVENTS, value, err);
+    check(!err && value === mask, $sformatf(
+          "EVENTS %08h (PSLVERR %0d), expected %08h", value, err, mask));
+    u_apb.write(`BCPR_REG_EVENTS, mask, 4'hf, err);
+    check(!err, "EVENTS clear write ended with PSLVERR");
+  endtask
+
+  // Lines that are all x stand for words the read may return at any value
+  task automatic capture_compare(input string path, input logic [19:0] base, input int words);
+    int fd;
+    int index;
+    int mismatches;
+    string line;
+    logic [31:0] want;
+    logic [31:0] value;
+    bit err;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    index = 0;
+    mismatches = 0;
+    while ($fgets(
+        line, fd
+    ) != 0 && index < words) begin
+      if (line.len() < 8) continue;
+      u_apb.read(base + 20'(4 * index), value, err);
+      if (line.getc(0) == "x" || line.getc(0) == "X") begin
+        check(!err, $sformatf("capture read %05h ended with PSLVERR", base + 4 * index));
+      end else begin
+        void'($sscanf(line, "%h", want));
+        if (err || value !== want) begin
+          mismatches++;
+          if (mismatches <= 8)
+            $display(
+                "[%0t] capture word %05h: read %08h (PSLVERR %0d), expected %08h",
+                $time,
+                base + 4 * index,
+                value,
+                err,
+                want
+            );
+        end
+      end
+      index++;
+    end
+    $fclose(fd);
+    check(index == words, $sformatf("%s has %0d words, expected %0d", path, index, words));
+    check(mismatches == 0, $sformatf("%0d capture words differ from %s", mismatches, path));
+  endtask
+
+  // SCENARIO RUNNER
+  // Lines are split into words by hand because a short scan ends at end of
+  // input with a count of -1 in some simulators.
+  function automatic void split(input string line, ref string words[$]);
+    string word;
+    words.delete();
+    word = "";
+    for (int i = 0; i < line.len(); i++) begin
+      byte character;
+      character = line.getc(i);
+      if (character == "#") break;
+      if (character == " " || character == "\t" || character == "\n" || character == 8'd13) begin
+        if (word != "") words.push_back(word);
+        word = "";
+      end else begin
+        word = {word, line.substr(i, i)};
+      end
+    end
+    if (word != "") words.push_back(word);
+  endfunction
+
+  function automatic logic [31:0] hex(input string word);
+    logic [31:0] value;
+    if ($sscanf(word, "%h", value) != 1) $fatal(1, "not a hex number: %s", word);
+    return value;
+  endfunction
+
+  function automatic int dec(input string word);
+    int value;
+    if ($sscanf(word, "%d", value) != 1) $fatal(1, "not a decimal number: %s", word);
+    return value;
+  endfunction
+
+  task automatic run_scenario(input string path);
+    int fd;
+    int line_number;
+    string raw;
+    string words[$];
+    string command;
+    int idx;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    line_number = 0;
+    while ($fgets(
+        raw, fd
+    ) != 0) begin
+      line_number++;
+      split(raw, words);
+      if (words.size() == 0) continue;
+      command = words[0];
+
+      if (command == "apb_write" && (words.size() == 4 || words.size() == 5)) begin
+        apb_write(hex(words[1]), hex(words[2]), hex(words[3]) != 0, words.size() == 5 ? hex(words[4]
+                  ) : 4'hf);
+      end else if (command == "apb_read" && words.size() == 5) begin
+        apb_read(hex(words[1]), hex(words[2]), hex(words[3]), hex(words[4]) != 0);
+      end else if (command == "send" && words.size() == 5) begin
+        idx = dec(words[1]);
+        u_source.push_segment(idx, dec(words[2]), dec(words[3]), dec(words[4]));
+        u_scoreboard.note_send(idx);
+      end else if (command == "orphan" && words.size() == 2) begin
+        u_source.push_orphan(dec(words[1]));
+      end else if (command == "wait_sent" && words.size() == 3) begin
+        idx = dec(words[1]);
+        while (u_source.sent_symbols[idx] < dec(words[2])) @(posedge clk);
+      end else if (command == "wait_done" && words.size() == 1) begin
+        while (u_source.busy() || !u_scoreboard.all_received()) @(posedge clk);
+      end else if (command == "cycles" && words.size() == 2) begin
+        repeat (dec(words[1])) @(posedge clk);
+      end else if (command == "reset" && words.size() == 2 && dec(words[1]) > 0) begin
+        $display("[%0t] scenario line %0d: reset for %0d cycles", $time, line_number, dec(words[1]
+                 ));
+        u_source.flush();
+        rst_n <= 1'b0;
+        repeat (dec(words[1])) @(posedge clk);
+        rst_n <= 1'b1;
+      end else if (command == "check_events" && words.size() == 2) begin
+        check_events(hex(words[1]));
+      end else if (command == "capture_check" && words.size() == 1) begin
+        capture_compare({case_dir, "/capture_int.hex"}, `BCPR_CAP_INT_BASE, CAPTURE_INT_WORDS);
+        capture_compare({case_dir, "/capture_est.hex"}, `BCPR_CAP_EST_BASE, CAPTURE_EST_WORDS);
+      end else if (command == "irq_check" && words.size() == 2) begin
+        // the level is sampled two edges after the preceding command
+        repeat (2) @(posedge clk);
+        check(irq === dec(words[1]) % 2, $sformatf(
+              "scenario line %0d: irq %b, expected %s", line_number, irq, words[1]));
+      end else begin
+        $fatal(1, "scenario line %0d not understood: %s", line_number, raw);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // TARGET MEASUREMENTS
+  task automatic measure_targets();
+    longint worst_latency;
+    longint best_latency;
+    int latency_samples;
+    int interval_samples;
+    int interval_errors;
+    longint expected_interval;
+    int previous;
+
+    worst_latency = -1;
+    best_latency = -1;
+    latency_samples = 0;
+    for (int w = 0; w < u_scoreboard.sent_windows; w++) begin
+      int idx;
+      longint latency;
+      idx = u_scoreboard.segment_of(w);
+      if (!u_scoreboard.complete[w] || u_source.dropped[idx]) continue;
+      if (u_source.segment_symbols[idx] != `BCPR_NFFT) continue;
+      latency = u_scoreboard.first_out_cycle[w] - u_source.last_beat_cycle[idx];
+      latency_samples++;
+      if (latency > worst_latency) worst_latency = latency;
+      if (best_latency < 0 || latency < best_latency) best_latency = latency;
+      if (check_latency != 0 && LANES == 4 && u_sink.always_ready() && latency > LATENCY_LIMIT)
+        fail($sformatf("segment %0d: latency %0d cycles, limit %0d", idx, latency, LATENCY_LIMIT));
+    end
+    $display("latency: %0d full segments, %0d to %0d cycles from last input beat to first output",
+             latency_samples, best_latency, worst_latency);
+    if (check_latency != 0) begin
+      check(latency_samples > 0, "latency check found no complete full segment");
+      check(u_sink.always_ready(), "latency check needs a sink that is always ready");
+    end
+
+    expected_interval = SEG_BEATS;
+    interval_samples = 0;
+    interval_errors = 0;
+    previous = -1;
+    for (int w = 0; w < u_scoreboard.sent_windows; w++) begin
+      int idx;
+      idx = u_scoreboard.segment_of(w);
+      if (u_source.dropped[idx] || u_source.segment_symbols[idx] != `BCPR_NFFT ||
+          u_source.sos_accept_cycle[idx] < 0) begin
+        previous = -1;
+        continue;
+      end
+      if (previous >= 0 && u_source.contiguous[idx]) begin
+        longint interval;
+        interval = u_source.sos_accept_cycle[idx] - u_source.sos_accept_cycle[previous];
+        interval_samples++;
+        if (interval != expected_interval) begin
+          interval_errors++;
+          if (check_throughput != 0)
+            fail($sformatf(
+                 "segment %0d started %0d cycles after segment %0d, expected %0d",
+                 idx,
+                 interval,
+                 previous,
+                 expected_interval
+                 ));
+        end
+      end
+      previous = idx;
+    end
+    $display("throughput: %0d back-to-back segment starts, %0d not %0d cycles apart",
+             interval_samples, interval_errors, expected_interval);
+    if (check_throughput != 0) begin
+      check(interval_samples > 0, "throughput check found no back-to-back segments");
+      check(u_source.gap_pct == 0 && u_sink.always_ready(),
+            "throughput check needs no input gaps and a sink that is always ready");
+    end
+  endtask
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (cycle > timeout_cycles) begin
+      fail($sformatf("watchdog: no completion after %0d cycles", timeout_cycles));
+      report();
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  // SUMMARY
+  task automatic report();
+    int total_pass;
+    int total_fail;
+    u_scoreboard.close();
+    total_pass = n_pass + u_scoreboard.n_pass;
+    total_fail = n_fail + u_scoreboard.n_fail + u_dut.u_checker.failures;
+    $display(
+        "symbols %0d, windows %0d of %0d (%0d dropped by reset), magnitude checks %0d (skipped %0d), APB accesses %0d (most wait states %0d)",
+        u_scoreboard.symbols_checked, u_scoreboard.windows_completed, u_scoreboard.sent_windows,
+        u_scoreboard.windows_dropped, u_scoreboard.magnitude_checked,
+        u_scoreboard.magnitude_skipped, u_apb.accesses, u_apb.max_waits);
+    $display("%0d passed, %0d failed", total_pass, total_fail);
+    if (total_fail != 0) $error("test failed");
+  endtask
+
+  // MAIN
+  initial begin
+    rst_n  = 1'b0;
+    cycle  = 0;
+    n_pass = 0;
+    n_fail = 0;
+    if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case=DIR given");
+    if (!$value$plusargs("timeout_cycles=%d", timeout_cycles)) timeout_cycles = 4000000;
+    if (!$value$plusargs("check_latency=%d", check_latency)) check_latency = 0;
+    if (!$value$plusargs("check_throughput=%d", check_throughput)) check_throughput = 0;
+
+    // the models clear their state at time zero, so the case is loaded after the first edge
+    @(posedge clk);
+    u_source.load({case_dir, "/input.hex"});
+    u_scoreboard.load(case_dir);
+
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    run_scenario({case_dir, "/scenario.txt"});
+
+    // DRAIN AND LOOK FOR STRAY OUTPUT
+    while (u_source.busy() || !u_scoreboard.all_received()) @(posedge clk);
+    repeat (DRAIN_CYCLES) @(posedge clk);
+    check(u_scoreboard.sent_windows == u_scoreboard.window_count, $sformatf(
+          "scenario sent %0d segments, windows.txt lists %0d",
+          u_scoreboard.sent_windows,
+          u_scoreboard.window_count
+          ));
+
+    measure_targets();
+    report();
+    $finish;
+  end
+
+endmodule

@@ -5,7 +5,7 @@ SYNTH_TOOL := gatesyn
 ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
 BUILD ?= build
 
-.PHONY: elab synth
+.PHONY: elab synth synth-unit
 
 # ELABORATION CHECK
 # Both builds are read whole; latches, combinational loops, undriven and
@@ -21,10 +21,30 @@ elab:
 	done
 
 # FULL-SIZE SYNTHESIS
+# The LANES 4 build with every array over 4,096 bits on macros.
 synth:
+	@rm -rf $(BUILD)/synth
 	@mkdir -p $(BUILD)/synth
-	$(SYNTH_TOOL) tools/synth.tcl $(CURDIR) $(ASAP7_DIR) $(BUILD)/synth 2>&1 | tee $(BUILD)/synth/synth.log
+	$(SYNTH_TOOL) tools/synth.tcl $(CURDIR) $(ASAP7_DIR) $(BUILD)/synth bcpr_top 2 LANES=4 \
+	  > $(BUILD)/synth/synth.log 2>&1 || { tail -20 $(BUILD)/synth/synth.log; exit 1; }
 	@grep -q "^synthesis finished" $(BUILD)/synth/synth.log
+	@cat $(BUILD)/synth/summary.txt
+
+# SYNTHESIS OF ONE UNIT
+# Shared blocks take their own parameters in place of LANES, for example
+# make synth-unit UNIT=bcpr_skid UNIT_PARAMS="WIDTH=773".
+UNIT ?= bcpr_theta
+UNIT_PARAMS ?= LANES=4
+UNIT_EFFORT ?= 2
+UNIT_DIR ?= $(BUILD)/synth_unit/$(UNIT)
+synth-unit:
+	@rm -rf $(UNIT_DIR)
+	@mkdir -p $(UNIT_DIR)
+	$(SYNTH_TOOL) tools/synth.tcl $(CURDIR) $(ASAP7_DIR) $(UNIT_DIR) $(UNIT) $(UNIT_EFFORT) \
+	  $(UNIT_PARAMS) > $(UNIT_DIR)/synth.log 2>&1 || { tail -20 $(UNIT_DIR)/synth.log; exit 1; }
+	@grep -q "^synthesis finished" $(UNIT_DIR)/synth.log
+	@grep "^Endpoint .*, from " $(UNIT_DIR)/synth.log > $(UNIT_DIR)/endpoints.txt || true
+	@cat $(UNIT_DIR)/summary.txt
 
 .PHONY: tools-check
 tools-check:

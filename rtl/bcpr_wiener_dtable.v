@@ -40,29 +40,10 @@ module bcpr_wiener_dtable #(
   wire [2:0] word_comp = d_addr[8:6];
   wire [2:0] word_source = d_addr[5:3];
   wire [2:0] word_slot = d_addr[2:0];
-  wire [8:0] word_position = {word_comp, 5'd0} + {3'd0, word_comp, 3'd0} +
-      {4'd0, word_source, 2'd0} + {6'd0, word_source} + {6'd0, word_slot};
 
-  reg write_reg;
-  reg mapped_reg;
-  reg bank_reg;
-  reg [4:0] row_index_reg;
-  reg [8:0] position_reg;
-  reg [TAP_W-1:0] wdata_reg;
   reg [TAP_W-1:0] rdata_reg;
   reg ack_reg;
   wire accept;
-
-  always @(posedge clk) begin
-    if (accept) begin
-      write_reg     <= d_we;
-      mapped_reg    <= word_slot < 3'd5;
-      bank_reg      <= tbl_bank;
-      row_index_reg <= word_row;
-      position_reg  <= word_position;
-      wdata_reg     <= d_wdata[TAP_W-1:0];
-    end
-  end
 
   assign d_ack   = ack_reg;
   assign d_rdata = {{(32 - TAP_W) {1'b0}}, rdata_reg};
@@ -79,6 +60,27 @@ module bcpr_wiener_dtable #(
       localparam [1:0] ST_WAIT = 2'd1;
       localparam [1:0] ST_MODIFY = 2'd2;
       localparam [1:0] ST_ACK = 2'd3;
+
+      wire [8:0] word_position = {word_comp, 5'd0} + {3'd0, word_comp, 3'd0} +
+          {4'd0, word_source, 2'd0} + {6'd0, word_source} + {6'd0, word_slot};
+
+      reg write_reg;
+      reg mapped_reg;
+      reg bank_reg;
+      reg [4:0] row_index_reg;
+      reg [8:0] position_reg;
+      reg [TAP_W-1:0] wdata_reg;
+
+      always @(posedge clk) begin
+        if (accept) begin
+          write_reg     <= d_we;
+          mapped_reg    <= word_slot < 3'd5;
+          bank_reg      <= tbl_bank;
+          row_index_reg <= word_row;
+          position_reg  <= word_position;
+          wdata_reg     <= d_wdata[TAP_W-1:0];
+        end
+      end
 
       reg  [          1:0] state_reg;
       wire [    ROW_W-1:0] row_rdata;
@@ -145,47 +147,99 @@ module bcpr_wiener_dtable #(
       // FLIP-FLOP ROWS
       // LANES rows are read every cycle, more ports than a RAM has. Each row
       // is a plain register, because an array this large would be taken for
-      // a RAM.
-      wire    [2*ROWS*ROW_W-1:0] all_rows;
-      reg     [ LANES*ROW_W-1:0] taps_reg;
-      reg                        access_reg;
-      integer                    lane;
+      // a RAM. Reads and writes go through one-hot row and column selects
+      // held in registers, so that no binary index fans out to the array.
+      localparam integer TABLE_ROWS = 2 * ROWS;
+      localparam integer COMPONENTS = 8;
+      localparam integer COMP_W = ROW_W / COMPONENTS;
+      localparam integer GROUP_ROWS = 8;  // rows sharing one write data copy
 
-      genvar row;
-      for (row = 0; row < 2 * ROWS; row = row + 1) begin : g_row
-        reg [ROW_W-1:0] taps_row_reg;
+      wire    [           TABLE_ROWS*ROW_W-1:0] all_rows;
+      wire    [TABLE_ROWS/GROUP_ROWS*TAP_W-1:0] wdata_copies;
+      wire    [           TABLE_ROWS*TAP_W-1:0] row_words;
+      integer                                   index;
 
-        always @(posedge clk) begin
-          if (access_reg && write_reg && mapped_reg && {bank_reg, row_index_reg} == row) begin
-            taps_row_reg[TAP_W*position_reg+:TAP_W] <= wdata_reg;
-          end
-        end
+      // PORT SELECTS
+      // The port holds its address and data until the acknowledge, so the
+      // selects load on every cycle and are used only in the access cycle.
+      wire    [                 TABLE_ROWS-1:0] port_row_hit;
+      wire    [                   ROW_TAPS-1:0] port_column_hit;
 
-        assign all_rows[ROW_W*row+:ROW_W] = taps_row_reg;
+      genvar position;
+      for (position = 0; position < ROW_TAPS; position = position + 1) begin : g_column
+        localparam integer COMP = position / 40;
+        localparam integer SOURCE = (position % 40) / 5;
+        localparam integer SLOT = position % 5;
+
+        assign port_column_hit[position] = word_comp == COMP[2:0] && word_source == SOURCE[2:0] &&
+            word_slot == SLOT[2:0];
       end
 
-      wire [ROW_PAD_W-1:0] row_padded = {
-        {(ROW_PAD_W - ROW_W) {1'b0}}, all_rows[ROW_W*{bank_reg, row_index_reg}+:ROW_W]
-      };
-
-      assign accept = d_req && !access_reg && !ack_reg;
-
-      reg               read_en_reg;
-      reg               read_bank_reg;
-      reg [LANES*5-1:0] read_rows_reg;
+      (* keep = "true" *)reg [TABLE_ROWS-1:0] write_row_reg;
+      reg [TABLE_ROWS-1:0] read_row_reg;
 
       always @(posedge clk) begin
-        read_en_reg   <= rd_en;
-        read_bank_reg <= rd_bank;
-        read_rows_reg <= rd_rows;
-        if (read_en_reg) begin
-          for (lane = 0; lane < LANES; lane = lane + 1) begin
-            taps_reg[ROW_W*lane+:ROW_W] <= all_rows[ROW_W*{read_bank_reg, read_rows_reg[5*lane+:5]}+:ROW_W];
-          end
+        if (!rst_n) begin
+          write_row_reg <= {TABLE_ROWS{1'b0}};
+        end else begin
+          write_row_reg <= (accept && d_we) ? port_row_hit : {TABLE_ROWS{1'b0}};
         end
       end
 
-      assign rd_taps = taps_reg;
+      (* keep = "true" *) reg [ROW_TAPS-1:0] column_reg[0:1];  // one copy per bank
+
+      always @(posedge clk) begin
+        read_row_reg  <= port_row_hit;
+        column_reg[0] <= port_column_hit;
+        column_reg[1] <= port_column_hit;
+      end
+
+      // WRITE DATA COPIES
+      genvar group;
+      for (group = 0; group < TABLE_ROWS / GROUP_ROWS; group = group + 1) begin : g_wdata
+        (* keep = "true" *) reg [TAP_W-1:0] wdata_copy_reg;
+
+        always @(posedge clk) begin
+          wdata_copy_reg <= d_wdata[TAP_W-1:0];
+        end
+
+        assign wdata_copies[TAP_W*group+:TAP_W] = wdata_copy_reg;
+      end
+
+      // ROWS AND THEIR READ-BACK WORDS
+      genvar row;
+      for (row = 0; row < TABLE_ROWS; row = row + 1) begin : g_row
+        assign port_row_hit[row] = {tbl_bank, word_row} == row;
+
+        reg [ROW_W-1:0] taps_row_reg;
+        reg [TAP_W-1:0] row_word;
+
+        always @(posedge clk) begin
+          if (write_row_reg[row]) begin
+            for (index = 0; index < ROW_TAPS; index = index + 1) begin
+              if (column_reg[row/ROWS][index]) begin
+                taps_row_reg[TAP_W*index+:TAP_W] <= wdata_copies[TAP_W*(row/GROUP_ROWS)+:TAP_W];
+              end
+            end
+          end
+        end
+
+        always @* begin
+          row_word = {TAP_W{1'b0}};
+          for (index = 0; index < ROW_TAPS; index = index + 1) begin
+            row_word = row_word |
+                ({TAP_W{column_reg[row/ROWS][index]}} &
+                 taps_row_reg[TAP_W*index+:TAP_W]);
+          end
+        end
+
+        assign all_rows[ROW_W*row+:ROW_W]  = taps_row_reg;
+        assign row_words[TAP_W*row+:TAP_W] = row_word;
+      end
+
+      reg access_reg;
+
+      assign accept = d_req && !access_reg && !ack_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -197,9 +251,56 @@ module bcpr_wiener_dtable #(
         end
       end
 
+      // Slots 5 to 7 hit no column, so they read as zero.
+      reg [TAP_W-1:0] read_word;
+
+      always @* begin
+        read_word = {TAP_W{1'b0}};
+        for (index = 0; index < TABLE_ROWS; index = index + 1) begin
+          read_word = read_word | ({TAP_W{read_row_reg[index]}} & row_words[TAP_W*index+:TAP_W]);
+        end
+      end
+
       always @(posedge clk) begin
         if (access_reg) begin
-          rdata_reg <= mapped_reg ? row_padded[TAP_W*position_reg+:TAP_W] : {TAP_W{1'b0}};
+          rdata_reg <= read_word;
+        end
+      end
+
+      // DATAPATH READ
+      // Every lane and component has its own one-hot row select and load
+      // enable, each driving 640 bits.
+      genvar lane;
+      genvar comp;
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        for (comp = 0; comp < COMPONENTS; comp = comp + 1) begin : g_comp
+          (* keep = "true" *) reg [TABLE_ROWS-1:0] select_reg;
+          (* keep = "true" *) reg load_reg;
+          reg [COMP_W-1:0] taps_comp_reg;
+          reg [COMP_W-1:0] selected;
+
+          always @(posedge clk) begin
+            load_reg <= rd_en;
+            for (index = 0; index < TABLE_ROWS; index = index + 1) begin
+              select_reg[index] <= {rd_bank, rd_rows[5*lane+:5]} == index[5:0];
+            end
+          end
+
+          always @* begin
+            selected = {COMP_W{1'b0}};
+            for (index = 0; index < TABLE_ROWS; index = index + 1) begin
+              selected = selected |
+                  ({COMP_W{select_reg[index]}} & all_rows[ROW_W*index+COMP_W*comp+:COMP_W]);
+            end
+          end
+
+          always @(posedge clk) begin
+            if (load_reg) begin
+              taps_comp_reg <= selected;
+            end
+          end
+
+          assign rd_taps[ROW_W*lane+COMP_W*comp+:COMP_W] = taps_comp_reg;
         end
       end
     end

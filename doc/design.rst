@@ -233,6 +233,36 @@ the same cycle is built from paired rows, separate banks or flip-flops. The D
 table is read 1,280 taps wide every cycle, so at LANES 4 both of its banks
 are flip-flop arrays.
 
+Latency
+-------
+
+The figures below are the unit latencies at LANES 4 as the unit testbenches
+measure them. The forward FFT cores take 551 cycles from a block's last beat
+to its last bin, and the inverse cores 560 cycles from their last input to
+their last output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - last input beat to last bin (bcpr_int_fft)
+     - 555
+   * - last bin to spectrum slot complete (bcpr_fd_mimo)
+     - at most 153
+   * - slot complete to first theta written (bcpr_theta)
+     - 569
+   * - stage-2 start to first y beat (bcpr_theta)
+     - 9
+   * - y to w (bcpr_pilot), by P and N_d
+     - 13 (16, 3) to 27 (32, 5)
+   * - w to z (bcpr_wiener)
+     - 33
+
+The stage-2 start also waits for the y delay of the window's first pilots, so
+the first output beat follows the last input beat by about 1,340 to 1,400
+cycles in the top-level tests, against the 1,600-cycle limit.
+
 Pipelining
 ----------
 

@@ -5,7 +5,7 @@ SYNTH_TOOL := gatesyn
 ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
 BUILD ?= build
 
-.PHONY: elab synth synth-unit
+.PHONY: elab synth synth-top synth-unit
 
 # ELABORATION CHECK
 # Both builds are read whole; latches, combinational loops, undriven and
@@ -21,14 +21,26 @@ elab:
 	done
 
 # FULL-SIZE SYNTHESIS
-# The LANES 4 build with every array over 4,096 bits on macros.
+# The LANES 4 build, every array over 4,096 bits on macros, unit by unit from
+# one script and one SDC. The whole block in one run needs more memory than
+# the 24 GB machine has (synth-top).
+SYNTH_UNITS := bcpr_seg_buf bcpr_int_fft bcpr_fd_mimo bcpr_theta bcpr_pilot bcpr_wiener bcpr_out bcpr_regs
 synth:
-	@rm -rf $(BUILD)/synth
 	@mkdir -p $(BUILD)/synth
-	$(SYNTH_TOOL) tools/synth.tcl $(CURDIR) $(ASAP7_DIR) $(BUILD)/synth bcpr_top 2 LANES=4 \
-	  > $(BUILD)/synth/synth.log 2>&1 || { tail -20 $(BUILD)/synth/synth.log; exit 1; }
-	@grep -q "^synthesis finished" $(BUILD)/synth/synth.log
-	@cat $(BUILD)/synth/summary.txt
+	@set -e; for unit in $(SYNTH_UNITS); do \
+	  $(MAKE) -s synth-unit UNIT=$$unit UNIT_PARAMS=LANES=4 UNIT_DIR=$(BUILD)/synth/$$unit > /dev/null \
+	    || { echo "synthesis of $$unit FAILED, see $(BUILD)/synth/$$unit/synth.log"; exit 1; }; \
+	done
+	@for unit in $(SYNTH_UNITS); do paste -s -d ' ' $(BUILD)/synth/$$unit/summary.txt; done \
+	  | tee $(BUILD)/synth/summary.txt
+
+synth-top:
+	@rm -rf $(BUILD)/synth_top
+	@mkdir -p $(BUILD)/synth_top
+	$(SYNTH_TOOL) tools/synth.tcl $(CURDIR) $(ASAP7_DIR) $(BUILD)/synth_top bcpr_top 2 LANES=4 \
+	  > $(BUILD)/synth_top/synth.log 2>&1 || { tail -20 $(BUILD)/synth_top/synth.log; exit 1; }
+	@grep -q "^synthesis finished" $(BUILD)/synth_top/synth.log
+	@cat $(BUILD)/synth_top/summary.txt
 
 # SYNTHESIS OF ONE UNIT
 # Shared blocks take their own parameters in place of LANES, for example

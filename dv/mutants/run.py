@@ -45,9 +45,11 @@ def apply_fault(tree, row):
     return True
 
 
-def builds(tree):
+def builds(tree, row):
+    # The mutated file is elaborated with the submodules it needs, found in rtl/.
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
     result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                             "-Irtl", "-f", "rtl/bcpr.f", "--top-module", "bcpr_top"],
+                             "-Irtl", "-y", "rtl", "--top-module", module, row["file"]],
                             cwd=tree, capture_output=True, text=True)
     return result.returncode == 0
 
@@ -65,7 +67,7 @@ def run_one(row, root, args):
     label = "mutant %s (%s %s:%s)" % (row["id"], row["unit"], row["file"], row["line"])
     if not apply_fault(tree, row):
         return "undecided", label + ": line is gone, UNDECIDED"
-    if not builds(tree):
+    if not builds(tree, row):
         return "undecided", label + ": does not build, UNDECIDED"
     start = time.time()
     env = dict(os.environ, BUILD=os.path.join(tree, "build"))

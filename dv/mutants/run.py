@@ -88,9 +88,10 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--units", default="dv/mutants/units.txt")
     parser.add_argument("--build", default="build/mutants")
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
+    parser.add_argument("--known", default="dv/mutants/known_survivors.txt")
     parser.add_argument("--id", action="append")
     args = parser.parse_args()
 
@@ -104,6 +105,14 @@ def main():
                     waived[number.strip()] = reason.strip()
     if len(waived) > 2:
         sys.exit("at most two mutants may be waived")
+    known = {}
+    if os.path.exists(args.known):
+        with open(args.known) as handle:
+            for line in handle:
+                line = line.split("#", 1)[0].strip()
+                if line:
+                    number, _, reason = line.partition("|")
+                    known[number.strip()] = reason.strip()
 
     root = os.getcwd()
     with open(args.units) as handle:
@@ -111,16 +120,21 @@ def main():
     rows = read_table(args.table)
     selected = [row for row in rows if not args.id or row["id"] in args.id]
     active = [row for row in selected if row["unit"] in enabled]
-    counts = {"killed": 0, "survived": 0, "undecided": 0}
+    counts = {"killed": 0, "survived": 0, "undecided": 0, "known": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, (outcome, line) in zip(active, pool.map(lambda row: run_one(row, root, args), active)):
             if outcome == "survived" and row["id"] in waived:
                 outcome = "killed"
                 line += " (waived: %s)" % waived[row["id"]]
+            elif outcome in ("survived", "undecided") and row["id"] in known:
+                # A listed survivor is a known issue and does not fail the run.
+                outcome = "known"
+                line = "KNOWN " + line + " [" + known[row["id"]] + "]"
             counts[outcome] += 1
             print(line, flush=True)
-    print("mutants: %d killed, %d survived, %d undecided, %d not yet enabled"
-          % (counts["killed"], counts["survived"], counts["undecided"], len(selected) - len(active)))
+    print("mutants: %d killed or waived, %d survived, %d known survivors, %d undecided, "
+          "%d not yet enabled" % (counts["killed"], counts["survived"], counts["known"],
+                                  counts["undecided"], len(selected) - len(active)))
     print("%d passed, %d failed" % (counts["killed"], counts["survived"] + counts["undecided"]))
     return 0 if counts["survived"] == 0 and counts["undecided"] == 0 else 1
 

@@ -44,6 +44,15 @@ module tb_wiener;
 
   always #1 clk = ~clk;
 
+  // CYCLE WATCHDOG
+  longint watchdog_cycles = 0;
+  longint watchdog_limit = 20_000_000;
+  initial void'($value$plusargs("timeout_cycles=%d", watchdog_limit));
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles > watchdog_limit) $fatal(1, "watchdog: no end after %0d cycles", watchdog_limit);
+  end
+
   bcpr_wiener #(
       .LANES(LANES)
   ) dut (

@@ -273,15 +273,46 @@ Forward FFTs
 
 Two complex sequences of 2,048 points are formed:
 u0[k] = (2 x I16[k][0], 2 x I16[k][1]) and u1[k] = (2 x I16[k][2], 2 x
-I16[k][3]), as (real, imaginary). Each is transformed by a radix-2
-decimation-in-frequency FFT with 18-bit I and Q (FFT_W = 18) and a 16-bit
-twiddle W(q) = (round(16,384 cos(2 pi q / 2,048)), round(-16,384 sin(2 pi q /
-2,048))), where round is to the nearest integer. Stage s = 0 to 10 works on
-half-span h = 1,024 / 2^s. For every block start b that is a multiple of 2h
-and every i in 0 to h - 1, with a = x[b + i] and c = x[b + i + h]:
+I16[k][3]), as (real, imaginary). Each is transformed by a radix-2^3
+decimation-in-frequency FFT with 18-bit I and Q (FFT_W = 18). The 16-bit
+twiddle is W(q) = (round(16,384 cos(2 pi q / 2,048)), round(-16,384 sin(2 pi
+q / 2,048))), where round is to the nearest integer, and K = 11,585 is the
+same quantized 1/sqrt(2) (W(256) = (K, -K)).
 
-- x[b + i] = sat_18(rne((a + c) / 2)), per component
-- x[b + i + h] = sat_18(rne(((a - c) W(i 2^s)) / 2^15)), per component
+Stage s = 0 to 10 works on half-span h = 1,024 / 2^s. For every block start b
+that is a multiple of 2h and every i in 0 to h - 1, with a = x[b + i] and
+c = x[b + i + h], the butterfly forms the exact values v = a + c for position
+b + i and v = a - c for position b + i + h. Each position p then receives
+
+- x[p] = sat_18(rne(v w / 2^15)), per component of the exact product v w.
+
+The factor w of position p is 16,384 (that is, x[p] = sat_18(rne(v / 2))),
+except where the table below gives another. The stages are taken in groups
+G = 0, 3, 6 and 9. In group G, L = 2,048 / 2^G is the block length and
+r = p mod L. The bits of r give k1 = bit log2(L) - 1, k2 = bit log2(L) - 2,
+k3 = bit log2(L) - 3 and n4 = r mod (L / 8).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Positions
+     - Factor
+   * - G (G = 0, 3, 6, 9)
+     - r >= 3L/4
+     - x[p] = sat_18(rne(v / 2)), then multiplied by -j exactly
+   * - G + 1 (G = 0, 3, 6)
+     - bit log2(L) - 3 of r set, m = k1 + 2 k2
+     - m = 0: none; m = 1: w = (K, -K); m = 2: as the -j row above;
+       m = 3: w = (-K, -K)
+   * - G + 2 (G = 0, 3, 6)
+     - every position
+     - w = W(n4 (k1 + 2 k2 + 4 k3) 2^G)
+
+Multiplication by -j maps (re, im) to (im, -re) with no saturation, so its
+result can be +131,072. Such a value is used only as an operand of the next
+stage's butterfly, which forms its sum and difference exactly. Stage 10 has
+no factor. Only stages 2, 5 and 8 carry a general twiddle.
 
 After stage 10, element p holds bin bitrev_11(p). The result approximates
 DFT(u) / 2,048. Bins leave the unit in that bit-reversed order.
@@ -326,15 +357,47 @@ to 1,023, per component and saturated with sat_24:
 Inverse FFTs and theta
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Each of Y0 and Y1 is transformed by a radix-2 decimation-in-time inverse FFT
-with 24-bit I and Q (IFFT_W = 24). The input is taken in bit-reversed order,
-a[p] = Y[bitrev_11(p)]. Stage s = 0 to 10 works on half-span h = 2^s. For
-every block start b that is a multiple of 2h and every i in 0 to h - 1:
+Each of Y0 and Y1 is transformed by a radix-2^3 decimation-in-time inverse
+FFT with 24-bit I and Q (IFFT_W = 24). The input is taken in bit-reversed
+order, a[p] = Y[bitrev_11(p)]. Stage s = 0 to 10 works on half-span h = 2^s.
+For every block start b that is a multiple of 2h and every i in 0 to h - 1,
+with the second operand's position p2 = b + i + h:
 
-- t = a[b + i + h] E(i 1,024 / h) (exact)
+- t = a[p2] w, the exact product
 - a[b + i] = sat_24(rne((2^14 a[b + i] + t) / 2^15)), per component
-- a[b + i + h] = sat_24(rne((2^14 a[b + i] - t) / 2^15)), per component,
+- a[p2] = sat_24(rne((2^14 a[b + i] - t) / 2^15)), per component,
   both from the old a[b + i]
+
+The factor w is (16,384, 0) except where the table below gives another,
+with K = 11,585 as in the forward FFTs. The stages after the first two are
+taken in groups G = 2, 5 and 8. In group G the bits of p2 give m3 = bit G and
+m2 = bit G + 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Second operands
+     - Factor
+   * - 1
+     - bit 0 of p2 set
+     - w = (0, 16,384), that is, j
+   * - G + 1
+     - m3 set
+     - w = (0, 16,384)
+   * - G + 2
+     - every one, m = 2 m2 + m3
+     - m = 0: (16,384, 0); m = 1: (K, K); m = 2: (0, 16,384);
+       m = 3: (-K, K)
+
+Before the first stage of each group G (after stages 1, 4 and 7) every
+element is multiplied by a general twiddle:
+
+- a[p] = sat_24(rne((a[p] E(q)) / 2^14)), per component of the exact
+  product, where E(q) = (W_r(q), -W_i(q)) is the conjugate twiddle,
+  L = 2^(G + 3), n4 = p mod 2^G, m1 = bit G + 2 of p, and
+  q = n4 (m1 + 2 m2 + 4 m3) 2,048 / L with m2 and m3 the bits of p as
+  above. For q = 0 the element is unchanged.
 
 After stage 10, a[n] is in natural order and approximates the inverse DFT of
 Y with a 1 / 2,048 scale. Element n belongs to sample m + n of the segment.
@@ -406,7 +469,9 @@ j = -N'_d to N'_d (N_d = 3 uses slots 1 to 3):
 Normalization
 ~~~~~~~~~~~~~
 
-The unit vector u = (u_r, u_i), 1.0 = 16,384, is found from v^ = (a0, b0):
+The unit vector u = (u_r, u_i), 1.0 = 16,384, is found from v^ = (a0, b0)
+with two squares and two scalings. The reciprocal square root comes from a
+bipartite table, a sum of two table reads with no multiplication.
 
 1. If a0 = b0 = 0, u = (16,384, 0) and the estimate is zero (see EST_ZERO).
 2. If b0 = 0, u = (16,384, 0) for a0 > 0 and (-16,384, 0) for a0 < 0. If
@@ -414,12 +479,17 @@ The unit vector u = (u_r, u_i), 1.0 = 16,384, is found from v^ = (a0, b0):
 3. Otherwise, let g be the largest integer in 0 to 14 with
    max(|a0|, |b0|) 2^g < 2^15, a = a0 2^g, b = b0 2^g and
    R = a^2 + b^2. If R >= 2^30, R' = floor(R / 4) and e = 1, else R' = R and
-   e = 0.
-4. Seed: idx = floor(R' / 2^22) (64 to 255) and
-   y0 = RSQ[idx] = round(2^18 / sqrt(idx + 0.5)).
-5. One Newton step: sq = y0^2; h = floor(R' / 2^12) floor(sq / 2^13);
-   t = floor((3 2^33 - h) / 2^17); y1 = rne(y0 t / 2^17).
-6. u_r = clamp(rne(a y1 / 2^(15 + e))), u_i = clamp(rne(b y1 / 2^(15 + e))),
+   e = 0, so R' lies in 2^28 to 2^30 - 1.
+4. Table index: o = 1 when R' >= 2^29, else 0, and
+   t = floor(R' / 2^(14 + o)) - 16,384 (0 to 16,383), split into
+   t0 = floor(t / 512), t1 = floor(t / 16) mod 32 and t2 = t mod 16.
+5. y1 = RSA[o][t0][t1] + RSB[o][t0][t2], with
+   RSA[o][t0][t1] = round(2^17 / sqrt(x_a)),
+   x_a = 2^o (1 + (512 t0 + 16 t1 + 8) / 2^14), and
+   RSB[o][t0][t2] = round(-2^16 x_b^(-3/2) 2^o (t2 - 7.5) / 2^14),
+   x_b = 2^o (1 + (512 t0 + 256) / 2^14). round is to the nearest integer
+   on the float64 value, and RSA lies in 65,544 to 131,040.
+6. u_r = clamp(rne(a y1 / 2^(17 + e))), u_i = clamp(rne(b y1 / 2^(17 + e))),
    where clamp limits to [-16,384, 16,384].
 
 The output sample is z = y conj(u):
@@ -427,7 +497,8 @@ The output sample is z = y conj(u):
 - z_r = sat_12(rne((y_r u_r + y_i u_i) / 2^14))
 - z_i = sat_12(rne((y_i u_r - y_r u_i) / 2^14))
 
-With stage 2 bypassed u = (16,384, 0), so z = y.
+With stage 2 bypassed u = (16,384, 0), so z = y. The magnitude of u is within
+7 x 10^-5 of 16,384 for every v^ of step 3.
 
 Stage-1 output range
 ~~~~~~~~~~~~~~~~~~~~

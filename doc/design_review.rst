@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
-the faults they could show. A second review of the plan added cases 11 to 15.
+the faults they could show. A second review of the plan added cases 11 to 15, and the review of the
+arithmetic revision (radix-2^3 FFTs, three-multiplication products, the D
+table by row class) added cases 16 to 18.
 Each row gives the failing case, its severity, the change we made, and the
 test or run that covers it. Test names are those of ``make test``.
 
@@ -127,3 +129,28 @@ test or run that covers it. Test names are those of ``make test``.
      - high
      - The pairing buffer accepts a push and delivers pairs every cycle.
      - back_to_back; fd_mimo unit test
+   * - 16
+     - The revised plan set the stage-1 ceiling at 16 multiplications per
+       processed symbol, but the reference formula carries the overlap-save
+       factor 2,048 / 1,548, so its 15.5 is per valid symbol and 11.75 per
+       processed symbol (376 per cycle at LANES 4).
+     - medium
+     - Target 376 per cycle, radix-2^3 FFTs named, and the excess of the
+       per-symbol items over it reported on its own line.
+     - design and synthesis counts per unit (``make synth-unit``)
+   * - 17
+     - The radix-2^2 alternative was counted with too few twiddle positions.
+       Each lane runs distances 1,024 to 4, so radix-2^2 needs a general
+       twiddle after four of those stages, about 504 multipliers in all.
+     - low
+     - One radix, 2^3, is named in the specification, because the
+       bit-accurate model follows exactly one.
+     - FFT unit tests against NumPy and the model; every top-level test
+   * - 18
+     - At LANES 1 lane 0 carries every symbol, so the interpolation offset
+       modulo 4 changes every cycle, and four row classes with a per-segment
+       rotation would read the wrong D row for three symbols in four.
+     - low
+     - The residue is taken modulo LANES. LANES 1 has one class and reads
+       the RAM by offset.
+     - smoke_lanes1 (P 32), wiener_p16_lanes1 (P 16)

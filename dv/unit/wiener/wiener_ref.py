@@ -56,10 +56,6 @@ def sat(value, width):
     return clamp(value, -(1 << (width - 1)), (1 << (width - 1)) - 1)
 
 
-def rsq(index):
-    return math.floor((1 << 18) / math.sqrt(index + 0.5) + 0.5)
-
-
 def wiener_estimate(taps, estimates, comp):
     """taps[c][c'][slot], estimates[c'][slot] = (re, im); returns v^ of component comp."""
     acc_real = sum(taps[comp][source][slot] * estimates[source][slot][0]
@@ -67,6 +63,34 @@ def wiener_estimate(taps, estimates, comp):
     acc_imag = sum(taps[comp][source][slot] * estimates[source][slot][1]
                    for source in range(COMPONENTS) for slot in range(SLOTS))
     return (clamp(rne(acc_real, 14), -32767, 32767), clamp(rne(acc_imag, 14), -32767, 32767))
+
+
+# BIPARTITE RECIPROCAL SQUARE ROOT
+
+def round_nearest(value):
+    return math.floor(value + 0.5)
+
+
+def rsa(octave, t0, t1):
+    x_a = 2 ** octave * (1 + (512 * t0 + 16 * t1 + 8) / 2 ** 14)
+    return round_nearest(2 ** 17 / math.sqrt(x_a))
+
+
+def rsb(octave, t0, t2):
+    x_b = 2 ** octave * (1 + (512 * t0 + 256) / 2 ** 14)
+    return round_nearest(-(2 ** 16) * x_b ** -1.5 * 2 ** octave * (t2 - 7.5) / 2 ** 14)
+
+
+RSA = [[[rsa(o, t0, t1) for t1 in range(32)] for t0 in range(32)] for o in range(2)]
+RSB = [[[rsb(o, t0, t2) for t2 in range(16)] for t0 in range(32)] for o in range(2)]
+
+
+def reciprocal_root(reduced):
+    """y1 for R' in 2^28 to 2^30 - 1, about 2^31 / sqrt(R')."""
+    octave = 1 if reduced >= 1 << 29 else 0
+    t = reduced // (1 << (14 + octave)) - 16384
+    t0, t1, t2 = t // 512, (t // 16) % 32, t % 16
+    return RSA[octave][t0][t1] + RSB[octave][t0][t2]
 
 
 def normalize(a0, b0):
@@ -83,18 +107,13 @@ def normalize(a0, b0):
     b = b0 << g
     radius = a * a + b * b
     if radius >= 1 << 30:
-        radius_scaled, exponent = radius // 4, 1
+        reduced, exponent = radius // 4, 1
     else:
-        radius_scaled, exponent = radius, 0
-    index = radius_scaled // (1 << 22)
-    assert 64 <= index <= 255
-    y0 = rsq(index)
-    square = y0 * y0
-    h = (radius_scaled // (1 << 12)) * (square // (1 << 13))
-    t = (3 * (1 << 33) - h) // (1 << 17)
-    y1 = rne(y0 * t, 17)
-    u_real = clamp(rne(a * y1, 15 + exponent), -ONE, ONE)
-    u_imag = clamp(rne(b * y1, 15 + exponent), -ONE, ONE)
+        reduced, exponent = radius, 0
+    assert (1 << 28) <= reduced < (1 << 30)
+    y1 = reciprocal_root(reduced)
+    u_real = clamp(rne(a * y1, 17 + exponent), -ONE, ONE)
+    u_imag = clamp(rne(b * y1, 17 + exponent), -ONE, ONE)
     return (u_real, u_imag)
 
 
@@ -299,13 +318,150 @@ def build(lanes, seed, segments):
     return backdoor, apb, cycles, expected
 
 
+# SELF-CHECK OF THE NORMALIZATION
+#
+# The bound on |u| is relative: |u| / 16,384 lies within 7e-5 of one. The
+# direction of u differs from that of v^ only by the rounding of its two
+# components, at most 0.71 / 16,384 rad.
+
+NORM_BOUND = 7e-5
+ANGLE_BOUND = 0.71 / ONE
+
+
+def table_check():
+    errors = []
+    for table, low, high in ((RSA, 65544, 131040), (RSB, None, None)):
+        values = [value for octave in table for row in octave for value in row]
+        if low is not None and (min(values) < low or max(values) > high):
+            errors.append("RSA spans %d to %d" % (min(values), max(values)))
+    for octave in range(2):
+        for t0 in range(32):
+            for t1 in range(32):
+                x_a = 2 ** octave * (1 + (512 * t0 + 16 * t1 + 8) / 2 ** 14)
+                exact = 2 ** 17 / math.sqrt(x_a)
+                if abs(exact - math.floor(exact) - 0.5) < 1e-6:
+                    errors.append("RSA[%d][%d][%d] is a rounding tie" % (octave, t0, t1))
+            for t2 in range(16):
+                x_b = 2 ** octave * (1 + (512 * t0 + 256) / 2 ** 14)
+                exact = -(2 ** 16) * x_b ** -1.5 * 2 ** octave * (t2 - 7.5) / 2 ** 14
+                if abs(exact - math.floor(exact) - 0.5) < 1e-6:
+                    errors.append("RSB[%d][%d][%d] is a rounding tie" % (octave, t0, t2))
+    return errors
+
+
+def bin_vectors(rng, per_bin=3):
+    """(a0, b0) pairs with g = 0 whose R' falls in every table bin, for e = 0 and e = 1.
+
+    Returns the pairs and the number of table bins (o, t) that no pair reaches.
+    With e = 1 the last bin (t = 16,383) is out of reach, because R is at most
+    2 x 32,767^2.
+    """
+    pairs = []
+    reached = set()
+    for octave, exponent in ((0, 0), (1, 0), (0, 1)):
+        width = 1 << (14 + octave + 2 * exponent)
+        for t in range(16384):
+            low = (1 << (28 + octave + 2 * exponent)) + t * width
+            # b so that a can lie in 2^14 to 2^15 - 1
+            b_low = max(1, math.isqrt(max(0, low - (1 << 30))))
+            b_high = min((1 << 15) - 1, math.isqrt(low + width - 1 - (1 << 28)))
+            found = []
+            for _ in range(400):
+                b = rng.randint(b_low, b_high)
+                a = math.isqrt(low - b * b - 1) + 1
+                if low <= a * a + b * b < low + width and (1 << 14) <= a < (1 << 15):
+                    found.append((a, b))
+                    if len(found) == per_bin:
+                        break
+            if found:
+                reached.add((octave, t))
+            for a, b in found:
+                if rng.random() < 0.5:
+                    a, b = b, a
+                pairs.append((a * rng.choice((-1, 1)), b * rng.choice((-1, 1))))
+    return pairs, 2 * 16384 - len(reached)
+
+
+def random_vectors(rng, count):
+    pairs = []
+    for index in range(count):
+        limit = [32767, 4095, 300, 20, 2][index % 5]
+        a0, b0 = rng.randint(-limit, limit), rng.randint(-limit, limit)
+        pairs.append((a0, b0))
+    for value in (1, 2, 3, 16383, 16384, 32767, -32767):
+        pairs += [(value, 1), (1, value), (value, value), (-value, value), (value, -1)]
+    return [(a0, b0) for a0, b0 in pairs if a0 and b0]
+
+
+def norm_check(pairs):
+    worst_magnitude = worst_angle = 0.0
+    failures = []
+    for a0, b0 in pairs:
+        u_real, u_imag = normalize(a0, b0)
+        magnitude = abs(math.hypot(u_real, u_imag) / ONE - 1)
+        angle = abs(math.remainder(math.atan2(u_imag, u_real) - math.atan2(b0, a0), 2 * math.pi))
+        worst_magnitude = max(worst_magnitude, magnitude)
+        worst_angle = max(worst_angle, angle)
+        if magnitude > NORM_BOUND or angle > ANGLE_BOUND:
+            failures.append((a0, b0, u_real, u_imag))
+    return worst_magnitude, worst_angle, failures
+
+
+def rotation_check(rng, count):
+    """|z| against |y| for |y| up to 2,047, where the 12-bit saturation cannot act."""
+    worst = 0.0
+    for _ in range(count):
+        while True:
+            y = (rng.randint(-2048, 2047), rng.randint(-2048, 2047))
+            if math.hypot(*y) <= 2047:
+                break
+        limit = rng.choice((32767, 300, 3))
+        u = normalize(rng.randint(-limit, limit), rng.randint(-limit, limit))
+        z = rotate(y, u)
+        worst = max(worst, abs(math.hypot(*z) - math.hypot(*y)))
+    return worst
+
+
+def self_check(seed=1):
+    rng = random.Random(seed)
+    results = []
+    errors = table_check()
+    results.append(("tables: RSA in 65,544 to 131,040, no rounding ties", not errors, "; ".join(errors[:3])))
+    pairs, missing = bin_vectors(rng)
+    magnitude, angle, failures = norm_check(pairs)
+    results.append(("every table bin (%d vectors)" % len(pairs), not failures and not missing,
+                    "max |u| error %.2e, max angle %.2e rad, %d bins not reached, %d failures %s"
+                    % (magnitude, angle, missing, len(failures), failures[:3])))
+    pairs = random_vectors(rng, 200000)
+    magnitude, angle, failures = norm_check(pairs)
+    results.append(("random v^ (%d vectors)" % len(pairs), not failures,
+                    "max |u| error %.2e, max angle %.2e rad, %d failures %s"
+                    % (magnitude, angle, len(failures), failures[:3])))
+    special = {(0, 0): (ONE, 0), (7, 0): (ONE, 0), (-7, 0): (-ONE, 0), (0, 5): (0, ONE), (0, -5): (0, -ONE)}
+    wrong = [(v, normalize(*v)) for v, u in special.items() if normalize(*v) != u]
+    results.append(("steps 1 and 2", not wrong, str(wrong)))
+    worst = rotation_check(rng, 100000)
+    results.append(("|z| against |y|", worst <= 1.0, "max difference %.3f LSB" % worst))
+    failed = 0
+    for name, ok, detail in results:
+        failed += not ok
+        print("%s %s: %s" % ("PASS" if ok else "FAIL", name, detail))
+    print("%d passed, %d failed" % (len(results) - failed, failed))
+    return failed == 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--lanes", type=int, default=4, choices=[1, 4])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--segments", type=int, default=40)
-    parser.add_argument("--out", type=Path, required=True)
+    parser.add_argument("--out", type=Path)
+    parser.add_argument("--self-check", action="store_true", help="check the normalization and exit")
     args = parser.parse_args()
+    if args.self_check:
+        return 0 if self_check(args.seed) else 1
+    if args.out is None:
+        parser.error("--out is required")
     args.out.mkdir(parents=True, exist_ok=True)
     backdoor, apb, cycles, expected = build(args.lanes, args.seed, args.segments)
     (args.out / "dtable.hex").write_text("\n".join(backdoor) + "\n")
@@ -317,6 +473,7 @@ def main():
     (args.out / "expected.txt").write_text("".join(" ".join(f"{field:x}" for field in beat) + "\n"
                                                    for beat in expected))
     print(f"{len(cycles)} cycles, {len(expected)} beats, {len(apb)} table accesses")
+    return 0
 
 
 if __name__ == "__main__":

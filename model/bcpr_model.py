@@ -45,8 +45,6 @@ EV_CAPTURE_DONE = 5
 EV_BANK_INVALID = 6
 
 SINE = np.round(UNIT * np.sin(np.pi * np.arange(257) / 512)).astype(np.int64)
-RSQ = np.zeros(256, dtype=np.int64)
-RSQ[64:] = np.round(2.0**18 / np.sqrt(np.arange(64, 256) + 0.5)).astype(np.int64)
 
 
 @dataclass
@@ -168,25 +166,58 @@ def intensity(samples):
 
 # FORWARD FFT
 
+K = 11585  # quantized 1/sqrt(2), W(256) = (K, -K)
 
-def fft_fwd_fixed(real, imag):
-    """Radix-2 DIF with per-stage halving; returns the raw order (element p holds bin bitrev(p))."""
+
+def forward_factors(stage):
+    """Factor of every position after a stage's butterflies: (w_real, w_imag, times -j)."""
+    p = np.arange(NFFT)
+    group = 3 * (stage // 3)
+    length = NFFT >> group
+    bits = LOG2_NFFT - group
+    r = p % length
+    k1 = (r >> (bits - 1)) & 1
+    k2 = (r >> (bits - 2)) & 1
+    w_real = np.full(NFFT, UNIT, dtype=np.int64)
+    w_imag = np.zeros(NFFT, dtype=np.int64)
+    minus_j = np.zeros(NFFT, dtype=bool)
+    if stage == group:
+        minus_j = r >= 3 * length // 4
+    elif stage == group + 1 and group < 9:
+        marked = ((r >> (bits - 3)) & 1) == 1
+        m = k1 + 2 * k2
+        w_real = np.where(marked & (m == 1), K, np.where(marked & (m == 3), -K, w_real))
+        w_imag = np.where(marked & ((m == 1) | (m == 3)), -K, w_imag)
+        minus_j = marked & (m == 2)
+    elif stage == group + 2:
+        k3 = (r >> (bits - 3)) & 1
+        n4 = r % (length // 8)
+        w_real, w_imag = twiddle((n4 * (k1 + 2 * k2 + 4 * k3)) << group)
+    return w_real, w_imag, minus_j
+
+
+FORWARD_FACTORS = [forward_factors(stage) for stage in range(LOG2_NFFT)]
+
+
+def fft_fwd_fixed(real, imag, stages=LOG2_NFFT):
+    """Radix-2^3 DIF, 18-bit; returns the raw order (element p holds bin bitrev(p)).
+
+    With fewer stages it returns the values after that many stages.
+    """
     real = np.asarray(real, dtype=np.int64).copy()
     imag = np.asarray(imag, dtype=np.int64).copy()
-    for stage in range(LOG2_NFFT):
+    for stage in range(stages):
         half = HALF >> stage
-        w_real, w_imag = twiddle(np.arange(half) << stage)
         xr = real.reshape(-1, 2, half)
         xi = imag.reshape(-1, 2, half)
-        ar, ai = xr[:, 0, :].copy(), xi[:, 0, :].copy()
-        cr, ci = xr[:, 1, :].copy(), xi[:, 1, :].copy()
-        xr[:, 0, :] = sat(rne(ar + cr, 1), FFT_W)
-        xi[:, 0, :] = sat(rne(ai + ci, 1), FFT_W)
-        dr, di = ar - cr, ai - ci
-        xr[:, 1, :] = sat(rne(dr * w_real - di * w_imag, 15), FFT_W)
-        xi[:, 1, :] = sat(rne(dr * w_imag + di * w_real, 15), FFT_W)
-        real = xr.reshape(-1)
-        imag = xi.reshape(-1)
+        vr = np.stack([xr[:, 0] + xr[:, 1], xr[:, 0] - xr[:, 1]], axis=1).reshape(-1)
+        vi = np.stack([xi[:, 0] + xi[:, 1], xi[:, 0] - xi[:, 1]], axis=1).reshape(-1)
+        w_real, w_imag, minus_j = FORWARD_FACTORS[stage]
+        out_r = sat(rne(vr * w_real - vi * w_imag, 15), FFT_W)
+        out_i = sat(rne(vr * w_imag + vi * w_real, 15), FFT_W)
+        # -j maps (re, im) to (im, -re), unsaturated
+        real = np.where(minus_j, out_i, out_r)
+        imag = np.where(minus_j, -out_r, out_i)
     return real, imag
 
 
@@ -263,25 +294,66 @@ def repack(t_real, t_imag):
 # INVERSE FFT
 
 
+def inverse_factors(stage):
+    """Factor w of every second operand p2 of a stage, indexed by position."""
+    p2 = np.arange(NFFT)
+    w_real = np.full(NFFT, UNIT, dtype=np.int64)
+    w_imag = np.zeros(NFFT, dtype=np.int64)
+    if stage == 1:
+        j_turn = (p2 & 1) == 1
+        return np.where(j_turn, 0, w_real), np.where(j_turn, UNIT, w_imag)
+    if stage < 2:
+        return w_real, w_imag
+    group = 2 + 3 * ((stage - 2) // 3)
+    m3 = (p2 >> group) & 1
+    m2 = (p2 >> (group + 1)) & 1
+    if stage == group + 1:
+        return np.where(m3 == 1, 0, w_real), np.where(m3 == 1, UNIT, w_imag)
+    if stage == group + 2:
+        m = 2 * m2 + m3
+        return np.choose(m, [UNIT, K, 0, -K]), np.choose(m, [0, K, UNIT, K])
+    return w_real, w_imag
+
+
+def group_twiddles(group):
+    """E(q) of every position before the first stage of group G, with q."""
+    p = np.arange(NFFT)
+    n4 = p % (1 << group)
+    m1 = (p >> (group + 2)) & 1
+    m2 = (p >> (group + 1)) & 1
+    m3 = (p >> group) & 1
+    q = n4 * (m1 + 2 * m2 + 4 * m3) * (NFFT >> (group + 3))
+    e_real, e_imag = conj_twiddle(q)
+    return e_real, e_imag, q
+
+
+INVERSE_FACTORS = [inverse_factors(stage) for stage in range(LOG2_NFFT)]
+GROUP_TWIDDLES = {group: group_twiddles(group) for group in (2, 5, 8)}
+
+
 def ifft_fixed(real, imag):
-    """Radix-2 DIT inverse with per-stage halving; natural-order input and output."""
+    """Radix-2^3 DIT inverse, 24-bit; natural-order input Y and output a[n]."""
     ar = np.asarray(real, dtype=np.int64)[BITREV].copy()
     ai = np.asarray(imag, dtype=np.int64)[BITREV].copy()
     for stage in range(LOG2_NFFT):
+        if stage in GROUP_TWIDDLES:
+            e_real, e_imag, q = GROUP_TWIDDLES[stage]
+            turned = q != 0
+            rotated_r = sat(rne(ar * e_real - ai * e_imag, 14), IFFT_W)
+            rotated_i = sat(rne(ar * e_imag + ai * e_real, 14), IFFT_W)
+            ar = np.where(turned, rotated_r, ar)
+            ai = np.where(turned, rotated_i, ai)
         half = 1 << stage
-        e_real, e_imag = conj_twiddle(np.arange(half) * (HALF >> stage))
+        w_real, w_imag = INVERSE_FACTORS[stage]
         xr = ar.reshape(-1, 2, half)
         xi = ai.reshape(-1, 2, half)
-        top_r, top_i = xr[:, 0, :].copy(), xi[:, 0, :].copy()
-        bot_r, bot_i = xr[:, 1, :], xi[:, 1, :]
-        tr = bot_r * e_real - bot_i * e_imag
-        ti = bot_r * e_imag + bot_i * e_real
-        xr[:, 0, :] = sat(rne((top_r << 14) + tr, 15), IFFT_W)
-        xi[:, 0, :] = sat(rne((top_i << 14) + ti, 15), IFFT_W)
-        xr[:, 1, :] = sat(rne((top_r << 14) - tr, 15), IFFT_W)
-        xi[:, 1, :] = sat(rne((top_i << 14) - ti, 15), IFFT_W)
-        ar = xr.reshape(-1)
-        ai = xi.reshape(-1)
+        wr = w_real.reshape(-1, 2, half)[:, 1]
+        wi = w_imag.reshape(-1, 2, half)[:, 1]
+        top_r, top_i = xr[:, 0] << 14, xi[:, 0] << 14
+        tr = xr[:, 1] * wr - xi[:, 1] * wi
+        ti = xr[:, 1] * wi + xi[:, 1] * wr
+        ar = np.stack([sat(rne(top_r + tr, 15), IFFT_W), sat(rne(top_r - tr, 15), IFFT_W)], axis=1).reshape(-1)
+        ai = np.stack([sat(rne(top_i + ti, 15), IFFT_W), sat(rne(top_i - ti, 15), IFFT_W)], axis=1).reshape(-1)
     return ar, ai
 
 
@@ -370,6 +442,29 @@ def wiener(v_by_pilot, centre, rows, taps, nd):
 # NORMALIZATION
 
 
+def bipartite_tables():
+    """RSA[o][t0][t1] and RSB[o][t0][t2], rounded half up from float64."""
+    octave = np.arange(2)[:, None, None]
+    t0 = np.arange(32)[None, :, None]
+    t1 = np.arange(32)[None, None, :]
+    t2 = np.arange(16)[None, None, :]
+    x_a = 2.0**octave * (1 + (512 * t0 + 16 * t1 + 8) / 2.0**14)
+    x_b = 2.0**octave * (1 + (512 * t0 + 256) / 2.0**14)
+    rsa = np.floor(2.0**17 / np.sqrt(x_a) + 0.5).astype(np.int64)
+    rsb = np.floor(-(2.0**16) * x_b**-1.5 * 2.0**octave * (t2 - 7.5) / 2.0**14 + 0.5).astype(np.int64)
+    return rsa, rsb
+
+
+RSA, RSB = bipartite_tables()
+
+
+def reciprocal_root(reduced):
+    """y1, about 2^31 / sqrt(R'), for R' in 2^28 to 2^30 - 1."""
+    octave = int(reduced >= 1 << 29)
+    t = (reduced >> (14 + octave)) - 16384
+    return int(RSA[octave, t >> 9, (t >> 4) & 31] + RSB[octave, t >> 9, t & 15])
+
+
 def normalize_one(a0, b0):
     if a0 == 0 and b0 == 0:
         return UNIT, 0
@@ -388,13 +483,9 @@ def normalize_one(a0, b0):
         reduced, extra = energy >> 2, 1
     else:
         reduced, extra = energy, 0
-    seed = int(RSQ[reduced >> 22])
-    square = seed * seed
-    product = (reduced >> 12) * (square >> 13)
-    step = (3 * (1 << 33) - product) >> 17
-    refined = rne(seed * step, 17)
-    u_r = max(-UNIT, min(UNIT, rne(a * refined, 15 + extra)))
-    u_i = max(-UNIT, min(UNIT, rne(b * refined, 15 + extra)))
+    y1 = reciprocal_root(reduced)
+    u_r = max(-UNIT, min(UNIT, rne(a * y1, 17 + extra)))
+    u_i = max(-UNIT, min(UNIT, rne(b * y1, 17 + extra)))
     return u_r, u_i
 
 

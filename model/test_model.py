@@ -2,6 +2,7 @@
 
 import math
 import os
+import random
 import subprocess
 import sys
 import tempfile
@@ -14,10 +15,15 @@ import numpy as np  # noqa: E402
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
+for unit in ("fft", "theta", "wiener"):
+    sys.path.insert(0, os.path.join(os.path.dirname(HERE), "dv", "unit", unit))
 
 import bcpr_model as bm  # noqa: E402
+import fft_model  # noqa: E402
 import float_model as fm  # noqa: E402
 import gen  # noqa: E402
+import theta_ref  # noqa: E402
+import wiener_ref  # noqa: E402
 from fixed import NFFT, rne, sat, to_signed  # noqa: E402
 
 _CONTEXT = {}
@@ -47,17 +53,52 @@ def test_sat_bounds():
 
 
 # FFT UNITS AGAINST NUMPY
+#
+# Each rounding step adds at most 0.71 in magnitude and no step grows the
+# largest magnitude of its input, so without saturation an output is within
+# 0.71 R + 6 x 4.4e-5 A of the exact transform (R roundings, 11 forward and 14
+# inverse, and A the largest input magnitude). The RMS error is about 0.6 plus
+# 6e-5 of the RMS output from the six steps with a quantized factor.
+
+
+def fft_bound(block, roundings):
+    return 1.001 * (roundings * math.sqrt(0.5) + 6 * 4.4e-5 * np.abs(block).max())
+
+
+def rms_bound(reference):
+    return 0.8 + 1.2e-4 * np.sqrt(np.mean(np.abs(reference) ** 2))
+
+
+def check_blocks(width):
+    """Impulse, constant, tones, random and full-scale blocks that no rotation can saturate."""
+    rng = np.random.default_rng(width)
+    top = int((1 << (width - 1)) / math.sqrt(2)) - 1
+    n = np.arange(NFFT)
+    blocks = []
+    impulse = np.zeros(NFFT, dtype=complex)
+    impulse[1] = top
+    impulse[700] = -1j * top
+    blocks += [impulse, np.full(NFFT, top + 1j * top)]
+    for freq in (1, 3, 511, 1024, 1777):
+        blocks.append(np.round(0.95 * top * np.exp(2j * np.pi * freq * n / NFFT + 0.7j)))
+    for scale in (0.01, 0.3, 1.0):
+        limit = int(scale * top)
+        blocks.append(rng.integers(-limit, limit + 1, NFFT) + 1j * rng.integers(-limit, limit + 1, NFFT))
+    blocks.append(rng.choice([-top, top], NFFT) + 1j * rng.choice([-top, top], NFFT))
+    return blocks
 
 
 def test_forward_fft_matches_numpy():
     rng = np.random.default_rng(1)
-    for scale in (60000, 3000):
-        real = rng.integers(-scale, scale, NFFT)
-        imag = rng.integers(-scale, scale, NFFT)
-        out = bm.natural_order(*bm.fft_fwd_fixed(real, imag))
-        error = out[0] + 1j * out[1] - np.fft.fft(real + 1j * imag) / NFFT
-        assert np.sqrt(np.mean(np.abs(error) ** 2)) < 1.0
-        assert np.abs(error).max() < 4.0
+    blocks = check_blocks(18)
+    blocks.append(2 * rng.integers(0, 32768, NFFT) + 2j * rng.integers(0, 32768, NFFT))
+    blocks.append(np.full(NFFT, 65534 + 65534j))
+    for block in blocks:
+        out = bm.natural_order(*bm.fft_fwd_fixed(block.real.astype(np.int64), block.imag.astype(np.int64)))
+        reference = np.fft.fft(block) / NFFT
+        error = np.abs(out[0] + 1j * out[1] - reference)
+        assert error.max() <= fft_bound(block, 11), (error.max(), fft_bound(block, 11))
+        assert np.sqrt(np.mean(error**2)) <= rms_bound(reference)
 
 
 def test_forward_fft_bit_reversed_order():
@@ -71,17 +112,26 @@ def test_forward_fft_bit_reversed_order():
 
 
 def test_inverse_fft_matches_numpy():
-    rng = np.random.default_rng(2)
-    for scale in (1 << 22, 1 << 14):
-        real = rng.integers(-scale, scale, NFFT)
-        imag = rng.integers(-scale, scale, NFFT)
-        out = bm.ifft_fixed(real, imag)
-        reference = np.fft.ifft(real + 1j * imag)
-        error = out[0] + 1j * out[1] - reference
-        # rounding gives about one LSB, the 16-bit twiddles up to 10^-4 of the signal
-        bound = 1.0 + 1e-4 * np.sqrt(np.mean(np.abs(reference) ** 2))
-        assert np.sqrt(np.mean(np.abs(error) ** 2)) < bound
-        assert np.abs(error).max() < 5 * bound
+    for block in check_blocks(24):
+        out = bm.ifft_fixed(block.real.astype(np.int64), block.imag.astype(np.int64))
+        reference = np.fft.ifft(block)
+        error = np.abs(out[0] + 1j * out[1] - reference)
+        assert error.max() <= fft_bound(block, 14), (error.max(), fft_bound(block, 14))
+        assert np.sqrt(np.mean(error**2)) <= rms_bound(reference)
+
+
+def test_forward_fft_minus_j_reaches_full_scale():
+    """-j is not saturated: a real part of -131,072 becomes an imaginary part of +131,072."""
+    real = np.zeros(NFFT, dtype=np.int64)
+    real[512] = -131072
+    real[1536] = 131071
+    imag = np.zeros(NFFT, dtype=np.int64)
+    # stage 0 at position 1,536: v = -262,143, rne(v / 2) = -131,072 (tie to even), then times -j
+    after = bm.fft_fwd_fixed(real, imag, stages=1)
+    assert (after[0][1536], after[1][1536]) == (0, 131072)
+    raw = bm.fft_fwd_fixed(real, imag)
+    reference = fft_model.fft_forward(list(zip(real.tolist(), imag.tolist())))
+    assert raw[0].tolist() == [v[0] for v in reference] and raw[1].tolist() == [v[1] for v in reference]
 
 
 def test_twiddles_are_not_near_ties():
@@ -91,58 +141,42 @@ def test_twiddles_are_not_near_ties():
         assert fraction.min() > 1e-6
 
 
-# SCALAR TRANSCRIPTIONS OF THE ARITHMETIC
+# MODEL AGAINST THE UNIT REFERENCES
+#
+# The unit testbenches check the FFT, theta and Wiener units against their own
+# references in dv/unit; these tests hold the whole-slice model bit-exact to
+# them, so both follow one reading of the specification.
 
 
-def scalar_twiddle(q):
-    angle = 2 * math.pi * q / NFFT
-    return round(16384 * math.cos(angle)), round(-16384 * math.sin(angle))
+
+def test_unit_reference_self_checks():
+    assert fft_model.self_check()
+    assert wiener_ref.self_check()
 
 
-def scalar_fft(real, imag):
-    x = [[int(r), int(i)] for r, i in zip(real, imag)]
-    for stage in range(11):
-        half = 1024 >> stage
-        for block in range(0, NFFT, 2 * half):
-            for i in range(half):
-                a, c = x[block + i], x[block + i + half]
-                wr, wi = scalar_twiddle(i << stage)
-                dr, di = a[0] - c[0], a[1] - c[1]
-                top = [sat(rne(a[0] + c[0], 1), 18), sat(rne(a[1] + c[1], 1), 18)]
-                bottom = [sat(rne(dr * wr - di * wi, 15), 18), sat(rne(dr * wi + di * wr, 15), 18)]
-                x[block + i], x[block + i + half] = top, bottom
-    return x
-
-
-def scalar_ifft(real, imag):
-    rev = [int(bm.BITREV[p]) for p in range(NFFT)]
-    a = [[int(real[rev[p]]), int(imag[rev[p]])] for p in range(NFFT)]
-    for stage in range(11):
-        half = 1 << stage
-        for block in range(0, NFFT, 2 * half):
-            for i in range(half):
-                wr, wi = scalar_twiddle(i * 1024 // half)
-                er, ei = wr, -wi
-                b = a[block + i + half]
-                tr, ti = b[0] * er - b[1] * ei, b[0] * ei + b[1] * er
-                old = a[block + i]
-                a[block + i] = [sat(rne((old[0] << 14) + tr, 15), 24), sat(rne((old[1] << 14) + ti, 15), 24)]
-                a[block + i + half] = [sat(rne((old[0] << 14) - tr, 15), 24), sat(rne((old[1] << 14) - ti, 15), 24)]
-    return a
-
-
-def test_vector_ffts_equal_scalar_transcription():
+def test_ffts_equal_unit_references():
     rng = np.random.default_rng(9)
-    real = rng.integers(0, 65535, NFFT)
-    imag = rng.integers(0, 65535, NFFT)
-    vector = bm.fft_fwd_fixed(real, imag)
-    scalar = scalar_fft(real, imag)
-    assert vector[0].tolist() == [v[0] for v in scalar] and vector[1].tolist() == [v[1] for v in scalar]
-    real = rng.integers(-(1 << 23), 1 << 23, NFFT)
-    imag = rng.integers(-(1 << 23), 1 << 23, NFFT)
-    vector = bm.ifft_fixed(real, imag)
-    scalar = scalar_ifft(real, imag)
-    assert vector[0].tolist() == [v[0] for v in scalar] and vector[1].tolist() == [v[1] for v in scalar]
+    blocks = [(rng.integers(0, 65535, NFFT), rng.integers(0, 65535, NFFT)),
+              (rng.integers(-(1 << 17), 1 << 17, NFFT), rng.integers(-(1 << 17), 1 << 17, NFFT))]
+    for real, imag in blocks:
+        vector = bm.fft_fwd_fixed(real, imag)
+        scalar = fft_model.fft_forward(list(zip(real.tolist(), imag.tolist())))
+        assert vector[0].tolist() == [v[0] for v in scalar] and vector[1].tolist() == [v[1] for v in scalar]
+    for scale in (1 << 23, 1 << 12):
+        real = rng.integers(-scale, scale, NFFT)
+        imag = rng.integers(-scale, scale, NFFT)
+        vector = bm.ifft_fixed(real, imag)
+        scalar = fft_model.fft_inverse(list(zip(real[bm.BITREV].tolist(), imag[bm.BITREV].tolist())))
+        assert vector[0].tolist() == [v[0] for v in scalar] and vector[1].tolist() == [v[1] for v in scalar]
+        theta_unit = theta_ref.ifft(real, imag)
+        assert np.array_equal(vector[0], theta_unit[0]) and np.array_equal(vector[1], theta_unit[1])
+
+
+def test_normalization_equals_wiener_reference():
+    rng = np.random.default_rng(12)
+    values = np.concatenate([rng.integers(-32767, 32768, (30000, 2)), rng.integers(-9, 10, (2000, 2))])
+    for a0, b0 in values.tolist():
+        assert bm.normalize_one(a0, b0) == wiener_ref.normalize(a0, b0), (a0, b0)
 
 
 def test_vector_stage2_equals_scalar_transcription():
@@ -252,16 +286,46 @@ def test_normalize_special_cases():
     assert bm.normalize_one(0, -9) == (0, -16384)
 
 
+def test_normalize_bipartite_tables():
+    assert bm.RSA.min() >= 65544 and bm.RSA.max() <= 131040
+    assert np.array_equal(bm.RSA, np.array(wiener_ref.RSA)) and np.array_equal(bm.RSB, np.array(wiener_ref.RSB))
+
+
+def norm_errors(values):
+    units = bm.normalize(values)
+    magnitude = np.abs(np.hypot(units[:, 0], units[:, 1]) / 16384 - 1)
+    angle = np.abs(np.angle((units[:, 0] + 1j * units[:, 1]) * np.conj(values[:, 0] + 1j * values[:, 1])))
+    return magnitude, angle
+
+
+def test_normalize_bound_in_every_table_bin():
+    """|u| / 16,384 within 7e-5 of one for vectors in every (o, t) bin, with e = 0 and e = 1."""
+    pairs, missing = wiener_ref.bin_vectors(random.Random(13), per_bin=2)
+    assert missing == 0
+    magnitude, angle = norm_errors(np.array(pairs, dtype=np.int64))
+    assert magnitude.max() <= 7e-5, magnitude.max()
+    assert angle.max() <= 0.71 / 16384, angle.max()
+
+
 def test_normalize_unit_magnitude_and_direction():
     rng = np.random.default_rng(5)
     values = rng.integers(-32767, 32768, (20000, 2))
-    values = np.concatenate([values, rng.integers(-40, 41, (2000, 2))])
+    values = np.concatenate([values, rng.integers(-40, 41, (2000, 2)), rng.integers(-3, 4, (200, 2))])
     values = values[(values[:, 0] != 0) & (values[:, 1] != 0)]
-    units = bm.normalize(values)
-    magnitude = np.hypot(units[:, 0], units[:, 1])
-    assert np.abs(magnitude - 16384).max() < 8
-    angle_error = np.angle((units[:, 0] + 1j * units[:, 1]) * np.conj(values[:, 0] + 1j * values[:, 1]))
-    assert np.abs(angle_error).max() < 2e-4
+    magnitude, angle = norm_errors(values)
+    assert magnitude.max() <= 7e-5, magnitude.max()
+    assert angle.max() <= 0.71 / 16384, angle.max()
+
+
+def test_final_rotation_keeps_magnitude():
+    """|z| equals |y| within one LSB wherever |y| <= 2,047, so the 12-bit saturation cannot act."""
+    rng = np.random.default_rng(14)
+    y = rng.integers(-2048, 2048, (60000, 2))
+    y = y[np.hypot(y[:, 0], y[:, 1]) <= 2047]
+    vhat = rng.integers(-32767, 32768, (len(y), 2))
+    vhat[::3] = rng.integers(-5, 6, (len(vhat[::3]), 2))
+    z = bm.final_rotate(y, bm.normalize(vhat))
+    assert np.abs(np.hypot(z[:, 0], z[:, 1]) - np.hypot(y[:, 0], y[:, 1])).max() <= 1.0
 
 
 # INTENSITY

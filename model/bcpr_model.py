@@ -54,7 +54,7 @@ class Modes:
     nsub: int = 3  # active subcarriers - 1
     p32: int = 1
     nd5: int = 1
-    start: int = 250
+    start: int = 304
     length: int = 1440
 
     @property

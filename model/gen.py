@@ -34,6 +34,8 @@ REG_SEG_OUT = 0x24
 REG_ACTIVE_CTRL = 0x28
 REG_ACTIVE_WINDOW = 0x2C
 ID_VALUE = 0x42500100
+CTRL_RESET = Modes().ctrl_word()
+WINDOW_RESET = Modes().window_word()
 C_BASE = 0x10000
 D_BASE = 0x20000
 P_BASE = 0x30000
@@ -672,10 +674,10 @@ def reset_checks(b):
     b.comment("reset values")
     b.read(REG_ID, ID_VALUE)
     b.read(REG_STATUS, 0)
-    b.read(REG_CTRL, 0x3F)
-    b.read(REG_WINDOW, 0x05A000FA)
-    b.read(REG_ACTIVE_CTRL, 0x3F)
-    b.read(REG_ACTIVE_WINDOW, 0x05A000FA)
+    b.read(REG_CTRL, CTRL_RESET)
+    b.read(REG_WINDOW, WINDOW_RESET)
+    b.read(REG_ACTIVE_CTRL, CTRL_RESET)
+    b.read(REG_ACTIVE_WINDOW, WINDOW_RESET)
     b.read(REG_EVENTS, 0)
     b.read(REG_IRQ_EN, 0)
     b.read(REG_SEG_IN, 0)
@@ -1040,12 +1042,12 @@ def scenario_reset_mid(b, ctx, count):
     b.comment("first cycle after reset")
     b.send(segs[3])
     b.read(REG_STATUS, 0)
-    b.read(REG_CTRL, 0x3F)
-    b.read(REG_WINDOW, 0x05A000FA)
+    b.read(REG_CTRL, CTRL_RESET)
+    b.read(REG_WINDOW, WINDOW_RESET)
     b.read(REG_IRQ_EN, 0)
     b.commands.append("irq_check 0")
-    b.read(REG_ACTIVE_CTRL, 0x3F)
-    b.read(REG_ACTIVE_WINDOW, 0x05A000FA)
+    b.read(REG_ACTIVE_CTRL, CTRL_RESET)
+    b.read(REG_ACTIVE_WINDOW, WINDOW_RESET)
     b.wait_done()
     b.check_events()
     b.check_counters()

@@ -362,6 +362,14 @@ def test_legality_examples_of_the_specification():
     assert bm.legality(bm.Modes(s1=0, s2=0, start=0, length=1548), 31)
 
 
+def test_reset_modes():
+    """Reset CTRL 0x3F and WINDOW 0x05A0_0130: start 304, length 1,440, legal at phase 0 only."""
+    modes = bm.Modes()
+    assert modes.ctrl_word() == 0x3F and modes.window_word() == 0x05A00130
+    assert [phase for phase in range(32) if bm.legality(modes, phase)] == [0]
+    assert gen.CTRL_RESET == 0x3F and gen.WINDOW_RESET == 0x05A00130
+
+
 def test_first_sample_is_lane_aligned():
     for lanes in (1, 4):
         m, e = bm.first_last(bm.Modes(start=1296, length=444), 28, True, lanes)

@@ -14,7 +14,7 @@ import sys
 
 NFFT = 2048
 CTRL_RESET = 0x3F
-WINDOW_RESET = 0x05A0_00FA
+WINDOW_RESET = 0x05A0_0130
 
 
 def strip(line):

@@ -54,6 +54,55 @@ the source queue is flushed and every window that is not yet complete is
 dropped from the scoreboard. The next command runs in the first cycle after
 reset, so an APB setup phase or a segment start beat can meet that cycle.
 
+Scenario commands
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Effect
+   * - ``apb_write A D E [S]``
+     - writes D at A with strobes S (default F), expects PSLVERR E
+   * - ``apb_read A D M E``
+     - reads A, expects PSLVERR E and, without an error, D under mask M
+   * - ``send I P F N``
+     - queues segment I, PINDEX P, PHASE F, its first N symbols
+   * - ``orphan N``
+     - queues N beats outside any segment
+   * - ``wait_sent I N``
+     - waits until N symbols of segment I were taken
+   * - ``wait_offered I``
+     - waits until the start beat of segment I is on the bus
+   * - ``wait_done``
+     - waits until the source is idle and every window has arrived
+   * - ``cycles N``
+     - waits N cycles
+   * - ``reset N``
+     - holds ``rst_n`` low for N cycles and flushes the source
+   * - ``apb_reset W A D K N``
+     - starts an access (write when W is 1) and holds ``rst_n`` low for N
+       cycles from the edge that ends its first K cycles (K = 0 meets the
+       setup phase); the access must not complete, and the master ends it at
+       the release
+   * - ``check_ready_low N``
+     - ``s_axis_tready`` was low at the first N edges that sampled ``rst_n``
+       high after the last reset
+   * - ``check_accept I K``
+     - the start beat of segment I was taken at edge K after the last reset
+       (edge 0 is the first that samples ``rst_n`` high)
+   * - ``sink_hold 1``, ``sink_hold 0``
+     - holds ``m_axis_tready`` low, and releases it
+   * - ``wait_out_valid``
+     - waits until ``m_axis_tvalid`` is high
+   * - ``check_events E``
+     - reads EVENTS, expects E and clears it
+   * - ``irq_check L``
+     - ``irq`` equals L two edges later
+   * - ``capture_check``
+     - reads the capture memory and compares it with ``capture_int.hex`` and
+       ``capture_est.hex``
+
 The testbench drives the DUT inputs after the rising edge and samples
 completions at the falling edge, so that it behaves the same in every
 simulator. Each run starts from a random register state.
@@ -181,12 +230,35 @@ The list is ``dv/tests/tests.txt``. ``make test`` runs all of it, and
        the processing and while a window leaves, a segment start in the
        first cycle after reset, with both stages off so that the windows are
        known without the tables
+   * - reset_sides
+     - a reset alone while a segment comes in, while a window waits for a
+       stalled sink, on the setup phase of a register write and in the wait
+       states of a table read and a table write; registers, counters and
+       events cleared, tables kept; a segment start and an APB access in the
+       first cycle after reset, the start beat taken at the edge the
+       specification gives
+   * - reset_modes
+     - segments right after reset on the reset modes (CTRL and WINDOW never
+       written, tables loaded, one commit with SWAP), phase 0, both stages
+       running and no event raised
+   * - pstrb
+     - writes with PSTRB 0, 1, 7, B and E to registers (CTRL, WINDOW,
+       IRQ_EN, EVENTS, COMMIT, CAPTURE, ID), to words of the C, D and pilot
+       tables and to the capture memory, and to an unmapped address: each
+       ends with PSLVERR, and read-back, STATUS, EVENTS, ``irq`` and the
+       whole capture memory show that nothing changed
+   * - capture_cut
+     - an armed capture whose segment is cut short by the next start:
+       CAPTURE_ARMED and CAPTURE_BUSY before the cut, between the cut and
+       the next admission and after it, and the capture of the next
+       segment; stages bypassed so that the estimates follow the input
    * - back_to_back_stall, phases_stall, random_modes (seeds 37, 38),
        reset_mid (seed 36)
      - the same scenarios under random and long sink stalls and input gaps
    * - \*_lanes1
      - smoke, Wiener, short segments, reset, capture, registers, interrupt,
-       mode change and window sweep at LANES 1
+       mode change, window sweep, resets on each side, strobes and the cut
+       capture at LANES 1
 
 Cover points
 ------------
@@ -219,6 +291,20 @@ line and branch coverage of ``make coverage``.
      - reset while a stream is active
    * - ``c_apb_first_cycle``, ``c_sos_first_cycle``
      - APB setup and segment start in the first cycle after reset
+
+``tb_top.sv`` carries four more for the reset and strobe scenarios:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Meaning
+   * - ``c_reset_output_stalled``
+     - reset while an output beat waits for the sink
+   * - ``c_reset_apb_setup``, ``c_reset_apb_wait``
+     - reset on an APB setup phase and in an APB wait state
+   * - ``c_apb_partial_strobe``
+     - a write with PSTRB other than 0xF ending with PSLVERR
 
 Other targets
 -------------

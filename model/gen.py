@@ -80,6 +80,9 @@ SCENARIOS = [
     "commit_twice",
     "mode_change",
     "random_modes",
+    "reset_modes",
+    "pstrb",
+    "capture_cut",
 ]
 
 LAG_SPAN = 250
@@ -400,8 +403,9 @@ class CaseBuilder:
 
     # APB
 
-    def write(self, address, data, error=0):
-        self.commands.append("apb_write %05x %08x %d" % (address, data & 0xFFFFFFFF, error))
+    def write(self, address, data, error=0, strobes=0xF):
+        line = "apb_write %05x %08x %d" % (address, data & 0xFFFFFFFF, error)
+        self.commands.append(line if strobes == 0xF else line + " %x" % strobes)
 
     def read(self, address, data, mask=0xFFFFFFFF, error=0):
         self.commands.append("apb_read %05x %08x %08x %d" % (address, data & mask, mask, error))
@@ -1174,6 +1178,129 @@ def scenario_random_modes(b, ctx, count):
     finish(b)
 
 
+def scenario_reset_modes(b, ctx, count):
+    """Segments on the modes of reset: CTRL and WINDOW never written, tables loaded and a swap."""
+    modes = Modes()
+    assert (ctx.modes.period, ctx.modes.nd, ctx.modes.nsub) == (modes.period, modes.nd, modes.nsub), "run at P 32, N_d 5, 4 subcarriers"
+    reset_checks(b)
+    b.comment("tables into the shadow bank, then a commit with SWAP of the staged reset values")
+    b.load_tables(ctx.c_words, ctx.d_words, ctx.pilot_words)
+    b.commit(swap=True, expect_error=False)
+    b.check_status()
+    for _ in range(max(2, count)):
+        result = b.send(ctx.single(modes, 0))
+        assert result.legal and result.stage1 and result.stage2
+    b.settle_admission()
+    b.read(REG_ACTIVE_CTRL, CTRL_RESET)
+    b.read(REG_ACTIVE_WINDOW, WINDOW_RESET)
+    assert b.events == 0
+    finish(b)
+
+
+def scenario_pstrb(b, ctx, count):
+    """Writes with PSTRB other than 0xF to registers, tables and the capture memory."""
+    reset_checks(b)
+    b.comment("known words in the shadow bank")
+    shadow = b.banks[1 - b.active]
+    d_index = 31 * 512 + 7 * 64 + 7 * 8 + 4
+    table_words = [(C_BASE, 5, 0x12345678, shadow.c), (C_BASE, 16383, 0x9ABCDEF0, shadow.c), (D_BASE, 0, 0x00008001, shadow.d), (D_BASE, d_index, 0x00007FFE, shadow.d), (P_BASE, 255, 0x0000A5A5, shadow.pilot)]
+    for base, index, value, table in table_words:
+        b.write(base + 4 * index, value)
+        table[index] = value
+    b.comment("a captured segment on the reset modes")
+    b.write(REG_CAPTURE, 1)
+    b.capture_armed = True
+    b.send(ctx.single(Modes(), 0))
+    b.wait_done()
+    b.commands.append("cycles 64")
+    b.orphan(2)
+    b.commands.append("cycles 64")
+    events = b.events
+    b.read(REG_EVENTS, events)
+    b.write(REG_IRQ_EN, EV_FRAME_ORPHAN)
+    b.stage(replace(Modes(), nsub=1, p32=0, start=400, length=1000))
+    staged = b.staged
+    for strobes in (0x0, 0x1, 0x7, 0xB, 0xE):
+        b.comment("strobes %x" % strobes)
+        b.write(REG_CTRL, 0x3F ^ staged.ctrl_word(), 1, strobes)
+        b.read(REG_CTRL, staged.ctrl_word())
+        b.write(REG_WINDOW, 0x00040000, 1, strobes)
+        b.read(REG_WINDOW, staged.window_word())
+        b.write(REG_IRQ_EN, 0x7F, 1, strobes)
+        b.read(REG_IRQ_EN, EV_FRAME_ORPHAN)
+        b.write(REG_EVENTS, 0x7F, 1, strobes)
+        b.read(REG_EVENTS, events)
+        b.commands.append("irq_check 1")
+        b.write(REG_COMMIT, 3, 1, strobes)
+        b.write(REG_CAPTURE, 1, 1, strobes)
+        b.check_status()
+        b.write(REG_ID, 0, 1, strobes)
+        b.read(REG_ID, ID_VALUE)
+        for base, index, value, _ in table_words:
+            b.write(base + 4 * index, ~value, 1, strobes)
+            b.read(base + 4 * index, value)
+        for address in (CAP_INT_BASE, CAP_INT_BASE + 4 * 4095, CAP_EST_BASE, CAP_EST_BASE + 4 * 1023):
+            b.write(address, 0x5A5A5A5A, 1, strobes)
+        b.write(0x00030, 0, 1, strobes)
+    b.comment("capture memory unchanged")
+    b.commands.append("capture_check")
+    b.comment("the same writes with all strobes")
+    b.write(REG_EVENTS, events)
+    b.events = 0
+    b.write(REG_IRQ_EN, 0)
+    b.read(REG_EVENTS, 0)
+    b.commands.append("irq_check 0")
+    for base, index, value, table in table_words:
+        b.write(base + 4 * index, ~value & (0xFFFFFFFF if base == C_BASE else 0xFFFF))
+        table[index] = ~value & (0xFFFFFFFF if base == C_BASE else 0xFFFF)
+        b.read(base + 4 * index, int(table[index]))
+    b.stage(Modes())
+    b.read(REG_CTRL, CTRL_RESET)
+    b.read(REG_WINDOW, WINDOW_RESET)
+    b.commit(swap=False, expect_error=False)
+    b.check_status()
+    b.send(ctx.single(Modes(), 0))
+    finish(b)
+
+
+def scenario_capture_cut(b, ctx, count):
+    """A captured segment cut short: the capture stays armed and records the next admission."""
+    # stage 1 bypassed, so that the captured estimates follow the input exactly
+    modes = replace(ctx.modes, s1=0, s2=0)
+    prologue(b, ctx, modes)
+    segs = ctx.tile(modes, 4)
+    b.send(segs[0])
+    b.wait_done()
+    b.check_events()
+    b.write(REG_CAPTURE, 1)
+    b.capture_armed = True
+    b.read(REG_STATUS, ST_CAPTURE_ARMED, ST_CAPTURE_ARMED | ST_CAPTURE_BUSY)
+    b.comment("the captured segment stops halfway")
+    b.send(segs[1], nsym=1024)
+    b.commands.append("wait_sent %d 1024" % (len(b.segments) - 1))
+    b.read(REG_SEG_IN, b.seg_in)
+    b.read(REG_STATUS, ST_CAPTURE_ARMED | ST_CAPTURE_BUSY, ST_CAPTURE_ARMED | ST_CAPTURE_BUSY)
+    b.comment("the next start cuts it; status between the cut and the next admission")
+    seg_in = b.seg_in
+    b.send(segs[2])
+    b.unadmitted = None
+    b.commands.append("wait_offered %d" % (len(b.segments) - 1))
+    b.commands.append("cycles 8")
+    b.read(REG_SEG_IN, seg_in)
+    b.comment("the next segment is captured")
+    b.commands.append("wait_sent %d 8" % (len(b.segments) - 1))
+    b.read(REG_SEG_IN, seg_in + 1)
+    b.read(REG_STATUS, ST_CAPTURE_ARMED | ST_CAPTURE_BUSY, ST_CAPTURE_ARMED | ST_CAPTURE_BUSY)
+    b.wait_done()
+    b.commands.append("cycles 64")
+    assert b.events & EV_CAPTURE_DONE and b.events & EV_FRAME_SHORT
+    b.check_events()
+    b.read(REG_STATUS, 0, ST_CAPTURE_ARMED | ST_CAPTURE_BUSY)
+    b.commands.append("capture_check")
+    b.send(segs[3])
+    finish(b)
+
+
 BUILDERS = {
     "default": scenario_default,
     "stage1_only": lambda b, ctx, n: scenario_stages(b, ctx, n, 1, 0),
@@ -1196,6 +1323,9 @@ BUILDERS = {
     "commit_twice": scenario_commit_twice,
     "mode_change": scenario_mode_change,
     "random_modes": scenario_random_modes,
+    "reset_modes": scenario_reset_modes,
+    "pstrb": scenario_pstrb,
+    "capture_cut": scenario_capture_cut,
 }
 
 

@@ -71,7 +71,7 @@ def main():
                     staged_window = data & 0x07FF_07FF
                 elif addr == 0x0C and data & 1:
                     pending = (staged_ctrl, staged_window, bool(data & 2))
-            elif command == "reset":
+            elif command in ("reset", "apb_reset"):
                 ctrl, window = CTRL_RESET, WINDOW_RESET
                 staged_ctrl, staged_window = CTRL_RESET, WINDOW_RESET
                 pending = None

@@ -73,6 +73,13 @@ module bcpr_tb_apb_master (
     @(posedge clk);
   endtask
 
+  // Ends an access that a reset interrupted, in the time step of the release
+  task automatic abandon();
+    psel <= 1'b0;
+    penable <= 1'b0;
+    accesses++;
+  endtask
+
   task automatic write(input logic [`BCPR_APB_ADDR_W-1:0] addr, input logic [31:0] data,
                        input logic [3:0] strb, output bit err);
     logic [31:0] unused;

@@ -131,6 +131,12 @@ module bcpr_tb_axis_source #(
     return (items.size() != 0) || tvalid;
   endfunction
 
+  // The start beat of segment idx is on the bus
+  function automatic bit offering_start(input int idx);
+    return tvalid && beat_pending && items.size() != 0 && !items[0].orphan && items[0].idx == idx &&
+        beat_count == 0;
+  endfunction
+
   function automatic logic [LANES*8*`BCPR_IN_SAMPLE_W-1:0] random_beat();
     logic [LANES*8*`BCPR_IN_SAMPLE_W-1:0] beat;
     for (int w = 0; w < (LANES * 8 * `BCPR_IN_SAMPLE_W + 31) / 32; w++) begin

@@ -223,6 +223,96 @@ module tb_top;
     check(mismatches == 0, $sformatf("%0d capture words differ from %s", mismatches, path));
   endtask
 
+  // RESET RELEASE
+  // first_high_cycle is the cycle of the first edge that samples rst_n high
+  // after a reset, and ready_after_reset holds s_axis_tready as sampled at
+  // that edge and the ones after it.
+  localparam integer READY_HISTORY = 64;
+  longint first_high_cycle = -1;
+  bit rst_n_sampled = 1'b0;
+  int edges_since_release = READY_HISTORY;
+  bit ready_after_reset[READY_HISTORY];
+
+  always @(posedge clk) begin
+    if (rst_n && !rst_n_sampled) begin
+      first_high_cycle = cycle;
+      edges_since_release = 0;
+    end
+    if (rst_n && edges_since_release < READY_HISTORY) begin
+      ready_after_reset[edges_since_release] = (s_axis_tready === 1'b1);
+      edges_since_release++;
+    end
+    rst_n_sampled = rst_n;
+  end
+
+  // s_axis_tready low at the first edges with rst_n high
+  task automatic check_ready_low(input int edges, input int line_number);
+    if (edges > READY_HISTORY)
+      $fatal(1, "scenario line %0d: at most %0d edges", line_number, READY_HISTORY);
+    while (edges_since_release < edges) @(posedge clk);
+    for (int k = 0; k < edges; k++) begin
+      check(!ready_after_reset[k], $sformatf(
+            "scenario line %0d: s_axis_tready high at edge %0d after the reset release",
+            line_number,
+            k
+            ));
+    end
+  endtask
+
+  // The start beat of segment idx is taken at edge offset after the release
+  task automatic check_accept(input int idx, input int offset, input int line_number);
+    while (u_source.sos_accept_cycle[idx] < 0) @(posedge clk);
+    check(u_source.sos_accept_cycle[idx] - first_high_cycle == offset, $sformatf(
+          "scenario line %0d: start beat of segment %0d taken at edge %0d after the release, expected %0d",
+          line_number,
+          idx,
+          u_source.sos_accept_cycle[idx] - first_high_cycle,
+          offset
+          ));
+  endtask
+
+  // An APB access met by a reset: the reset starts at the edge that ends
+  // the first after cycles of the access (0 puts it on the setup phase). The
+  // master holds the access through the reset and ends it at the release.
+  task automatic apb_reset(input bit write, input logic [31:0] addr, input logic [31:0] data,
+                           input int after, input int cycles, input int line_number);
+    bit done;
+    bit err;
+    logic [31:0] value;
+    done = 1'b0;
+    fork
+      begin
+        u_apb.access(write, addr[`BCPR_APB_ADDR_W-1:0], data, 4'hf, value, err);
+        done = 1'b1;
+      end
+    join_none
+    repeat (after) @(posedge clk);
+    check(!done, $sformatf(
+          "scenario line %0d: APB access to %05h ended before the reset", line_number, addr));
+    $display("[%0t] scenario line %0d: reset for %0d cycles during an APB access to %05h", $time,
+             line_number, cycles, addr);
+    u_source.flush();
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    check(!done, $sformatf(
+          "scenario line %0d: APB access to %05h completed in reset", line_number, addr));
+    disable fork;
+    u_apb.abandon();
+    rst_n <= 1'b1;
+  endtask
+
+  // COVER POINTS OF THE RESET AND STROBE SCENARIOS
+  c_reset_output_stalled :
+  cover property (@(posedge clk) rst_n && m_axis_tvalid && !m_axis_tready ##1 !rst_n);
+  c_reset_apb_setup :
+  cover property (@(posedge clk) !rst_n && s_apb_psel && !s_apb_penable);
+  c_reset_apb_wait :
+  cover property (@(posedge clk) rst_n && s_apb_psel && s_apb_penable && !s_apb_pready ##1 !rst_n &&
+      s_apb_psel && s_apb_penable);
+  c_apb_partial_strobe :
+  cover property (@(posedge clk) rst_n && s_apb_psel && s_apb_penable && s_apb_pready &&
+      s_apb_pwrite && s_apb_pstrb != 4'hf && s_apb_pslverr);
+
   // SCENARIO RUNNER
   // Lines are split into words by hand because a short scan ends at end of
   // input with a count of -1 in some simulators.
@@ -310,6 +400,20 @@ module tb_top;
         repeat (2) @(posedge clk);
         check(irq === dec(words[1]) % 2, $sformatf(
               "scenario line %0d: irq %b, expected %s", line_number, irq, words[1]));
+      end else if (command == "sink_hold" && words.size() == 2) begin
+        u_sink.hold_low = dec(words[1]) != 0;
+      end else if (command == "wait_out_valid" && words.size() == 1) begin
+        while (m_axis_tvalid !== 1'b1) @(posedge clk);
+      end else if (command == "wait_offered" && words.size() == 2) begin
+        idx = dec(words[1]);
+        while (!u_source.offering_start(idx)) @(posedge clk);
+      end else if (command == "check_ready_low" && words.size() == 2) begin
+        check_ready_low(dec(words[1]), line_number);
+      end else if (command == "check_accept" && words.size() == 3) begin
+        check_accept(dec(words[1]), dec(words[2]), line_number);
+      end else if (command == "apb_reset" && words.size() == 6) begin
+        apb_reset(dec(words[1]) != 0, hex(words[2]), hex(words[3]), dec(words[4]), dec(words[5]),
+                  line_number);
       end else begin
         $fatal(1, "scenario line %0d not understood: %s", line_number, raw);
       end

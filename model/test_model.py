@@ -577,7 +577,11 @@ def test_every_scenario_generates():
             args = gen.parse_args(["--scenario", scenario, "--segments", "3", "--out", os.path.join(tmp, scenario)])
             out, meta = gen.generate(args, ctx)
             assert os.path.getsize(os.path.join(out, "expected.hex")) > 0, scenario
-            assert float(meta["fixed_snr_db"]) > float(meta["float_snr_db"]) - 0.1, (scenario, meta)
+            # scenarios whose segments no stage processes measure no SNR
+            if scenario in ("pstrb", "capture_cut"):
+                assert meta["float_snr_db"] == "inf", (scenario, meta)
+            else:
+                assert float(meta["fixed_snr_db"]) > float(meta["float_snr_db"]) - 0.1, (scenario, meta)
 
 
 def main():

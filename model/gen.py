@@ -1195,6 +1195,16 @@ def scenario_reset_modes(b, ctx, count):
     b.read(REG_ACTIVE_WINDOW, WINDOW_RESET)
     assert b.events == 0
     finish(b)
+    b.comment("after a reset the tables are kept, so a commit with SWAP is all it takes")
+    b.reset(3)
+    reset_checks(b)
+    b.commit(swap=True, expect_error=False)
+    b.check_status()
+    for _ in range(2):
+        result = b.send(ctx.single(modes, 0))
+        assert result.legal and result.stage1 and result.stage2
+    assert b.events == 0
+    finish(b)
 
 
 def scenario_pstrb(b, ctx, count):

@@ -4,6 +4,7 @@
 import argparse
 import math
 import random
+import sys
 from pathlib import Path
 
 COMPONENTS = 8
@@ -450,6 +451,20 @@ def self_check(seed=1):
     return failed == 0
 
 
+def write_norm_vectors(path, seed):
+    """v^ and its u, one "a0 b0 u_r u_i" line each in 16-bit hex, for every table bin and random v^."""
+    rng = random.Random(seed)
+    pairs, _ = bin_vectors(rng, per_bin=2)
+    pairs += random_vectors(rng, 20000)
+    pairs += [(0, 0), (9, 0), (-9, 0), (0, 4), (0, -4), (32767, 0), (0, -32767)]
+    lines = []
+    for a0, b0 in pairs:
+        u_real, u_imag = normalize(a0, b0)
+        lines.append(" ".join(f"{to_unsigned(value, 16):04x}" for value in (a0, b0, u_real, u_imag)))
+    Path(path).write_text("\n".join(lines) + "\n")
+    return len(lines)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--lanes", type=int, default=4, choices=[1, 4])
@@ -457,9 +472,13 @@ def main():
     parser.add_argument("--segments", type=int, default=40)
     parser.add_argument("--out", type=Path)
     parser.add_argument("--self-check", action="store_true", help="check the normalization and exit")
+    parser.add_argument("--norm-vectors", type=Path, help="write normalization vectors to this file and exit")
     args = parser.parse_args()
     if args.self_check:
         return 0 if self_check(args.seed) else 1
+    if args.norm_vectors is not None:
+        print(f"{write_norm_vectors(args.norm_vectors, args.seed)} normalization vectors")
+        return 0
     if args.out is None:
         parser.error("--out is required")
     args.out.mkdir(parents=True, exist_ok=True)
@@ -477,4 +496,4 @@ def main():
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

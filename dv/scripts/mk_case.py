@@ -14,7 +14,7 @@ import sys
 
 NFFT = 2048
 CTRL_RESET = 0x3F
-WINDOW_RESET = 0x05A0_00FA
+WINDOW_RESET = 0x05A0_0130
 
 
 def strip(line):
@@ -71,7 +71,7 @@ def main():
                     staged_window = data & 0x07FF_07FF
                 elif addr == 0x0C and data & 1:
                     pending = (staged_ctrl, staged_window, bool(data & 2))
-            elif command == "reset":
+            elif command in ("reset", "apb_reset"):
                 ctrl, window = CTRL_RESET, WINDOW_RESET
                 staged_ctrl, staged_window = CTRL_RESET, WINDOW_RESET
                 pending = None

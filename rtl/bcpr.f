@@ -13,7 +13,10 @@ rtl/bcpr_fd_spec.v
 rtl/bcpr_fd_unpack.v
 rtl/bcpr_fft_beat_stage.v
 rtl/bcpr_fft_delay.v
+rtl/bcpr_fft_dif_ctrl.v
 rtl/bcpr_fft_dif_stage.v
+rtl/bcpr_fft_dif_twiddle.v
+rtl/bcpr_fft_dif_w8.v
 rtl/bcpr_fft_dit_stage.v
 rtl/bcpr_fft_fwd.v
 rtl/bcpr_fft_inv.v

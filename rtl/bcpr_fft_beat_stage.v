@@ -23,6 +23,7 @@ module bcpr_fft_beat_stage #(
   localparam integer PAIRS = LANES / 2;
   // the only twiddles inside a beat of four are W(0) = 1 and W(512) = -j
   localparam integer QUARTER = `BCPR_NFFT / 4;
+  localparam integer SUM_BEAT_W = LANES * 2 * SUM_W;
 
   // MARKERS
   reg valid_reg;
@@ -48,13 +49,21 @@ module bcpr_fft_beat_stage #(
   end
 
   // BUTTERFLIES
+  // Sums and differences of all lanes, as the rounding reads them
+  wire [SUM_BEAT_W-1:0] sum_data;
+
   genvar pair;
   generate
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
       localparam integer OFFSET = pair % HALF;
       localparam integer LO = (pair / HALF) * 2 * HALF + OFFSET;
       localparam integer HI = LO + HALF;
-      localparam integer QUARTER_TURN = ((OFFSET * `BCPR_NFFT / 2 / HALF) == QUARTER) ? 1 : 0;
+      // The forward transform's last group leaves -j on position 3 of every
+      // four after its first stage, and its second stage folds that into the
+      // add and subtract. The inverse multiplies the second operand at offset 1
+      // of half-span 2 by j.
+      localparam integer QUARTER_TURN = (INVERSE == 0) ? (((HALF == 1) && (HI % 4 == 3)) ? 1 : 0) :
+          (((OFFSET * `BCPR_NFFT / 2 / HALF) == QUARTER) ? 1 : 0);
 
       wire signed [SUM_W-1:0] a_re = {s_data[2*W*LO+W-1], s_data[2*W*LO+:W]};
       wire signed [SUM_W-1:0] a_im = {s_data[2*W*LO+2*W-1], s_data[2*W*LO+W+:W]};
@@ -74,11 +83,11 @@ module bcpr_fft_beat_stage #(
           hi_re_reg <= a_re - c_re;
           hi_im_reg <= a_im - c_im;
         end else if (INVERSE == 0) begin
-          // (a - c) (-j)
-          lo_re_reg <= a_re + c_re;
-          lo_im_reg <= a_im + c_im;
-          hi_re_reg <= a_im - c_im;
-          hi_im_reg <= c_re - a_re;
+          // a +- (-j) c
+          lo_re_reg <= a_re + c_im;
+          lo_im_reg <= a_im - c_re;
+          hi_re_reg <= a_re - c_im;
+          hi_im_reg <= a_im + c_re;
         end else begin
           // a +- j c
           lo_re_reg <= a_re - c_im;
@@ -87,6 +96,9 @@ module bcpr_fft_beat_stage #(
           hi_im_reg <= a_im - c_re;
         end
       end
+
+      assign sum_data[2*SUM_W*LO+:2*SUM_W] = {lo_im_reg, lo_re_reg};
+      assign sum_data[2*SUM_W*HI+:2*SUM_W] = {hi_im_reg, hi_re_reg};
 
       wire signed [W-1:0] lo_re;
       wire signed [W-1:0] lo_im;
@@ -102,7 +114,7 @@ module bcpr_fft_beat_stage #(
           .SHIFT(1),
           .OUT_W(W)
       ) u_round_lo_re (
-          .value (lo_re_reg),
+          .value (sum_data[2*SUM_W*LO+0+:SUM_W]),
           .result(lo_re)
       );
 
@@ -111,7 +123,7 @@ module bcpr_fft_beat_stage #(
           .SHIFT(1),
           .OUT_W(W)
       ) u_round_lo_im (
-          .value (lo_im_reg),
+          .value (sum_data[2*SUM_W*LO+SUM_W+:SUM_W]),
           .result(lo_im)
       );
 
@@ -120,7 +132,7 @@ module bcpr_fft_beat_stage #(
           .SHIFT(1),
           .OUT_W(W)
       ) u_round_hi_re (
-          .value (hi_re_reg),
+          .value (sum_data[2*SUM_W*HI+0+:SUM_W]),
           .result(hi_re)
       );
 
@@ -129,7 +141,7 @@ module bcpr_fft_beat_stage #(
           .SHIFT(1),
           .OUT_W(W)
       ) u_round_hi_im (
-          .value (hi_im_reg),
+          .value (sum_data[2*SUM_W*HI+SUM_W+:SUM_W]),
           .result(hi_im)
       );
 

@@ -1,4 +1,4 @@
-// Elastic radix-2 decimation-in-frequency stage with delay feedback
+// Elastic radix-2^3 decimation-in-frequency stage with delay feedback
 `include "bcpr_defines.vh"
 
 module bcpr_fft_dif_stage #(
@@ -10,71 +10,87 @@ module bcpr_fft_dif_stage #(
     input  wire                 rst_n,
     input  wire                 s_valid,
     input  wire [LANES*2*W-1:0] s_data,
-    output reg                  m_valid,
+    output wire                 m_valid,
     output wire [LANES*2*W-1:0] m_data,
-    output reg                  m_first,
-    output reg                  m_last
+    output wire                 m_first,
+    output wire                 m_last
 );
 
   localparam integer HALF = (`BCPR_NFFT / 2) >> STAGE;
   localparam integer HALF_BEATS = HALF / LANES;
-  localparam integer INDEX_W = (HALF_BEATS > 1) ? $clog2(HALF_BEATS) : 1;
+  localparam integer HALF_BIT = $clog2(HALF_BEATS);
+  localparam integer BEAT_W = $clog2(`BCPR_NFFT / LANES);
   localparam integer DIFF_W = W + 1;
   localparam integer ENTRY_W = 2 * DIFF_W;
-  localparam integer TW_W = `BCPR_TW_W;
-  localparam integer PROD_W = DIFF_W + TW_W + 1;
-  localparam integer ADDR_W = `BCPR_LOG2_NFFT;
-  localparam integer MUL_LAT = 2;
-  localparam integer LANES_INT = LANES;
-  localparam [ADDR_W-1:0] LANES_ADDR = LANES_INT[ADDR_W-1:0];
+
+  // POSITION IN THE RADIX-2^3 GROUP
+  // Phase 0 opens a group, phase 1 carries the W8 factors and phase 2 the
+  // general twiddle. The group of the last two stages has no W8 factor.
+  localparam integer GROUP = 3 * (STAGE / 3);
+  localparam integer PHASE = STAGE - GROUP;
+  localparam integer GROUP_SPAN = `BCPR_NFFT >> GROUP;
+  localparam integer USE_W8 = (PHASE == 1 && GROUP_SPAN >= 8) ? 1 : 0;
+  localparam integer USE_TWIDDLE = (PHASE == 2) ? 1 : 0;
+  localparam integer LATENCY = (USE_TWIDDLE != 0) ? 5 : ((USE_W8 != 0) ? 4 : 2);
 
   // SEQUENCING
-  wire               second_half;
-  wire               drain;
-  wire [INDEX_W-1:0] drain_index;
-  wire               op_valid;
-  wire               op_first;
-  wire               op_last;
+  wire              second_half;
+  wire              op_valid;
+  wire [BEAT_W-1:0] out_beat;
 
-  bcpr_fft_sdf_ctrl #(
+  bcpr_fft_dif_ctrl #(
       .LANES     (LANES),
-      .HALF_BEATS(HALF_BEATS)
+      .HALF_BEATS(HALF_BEATS),
+      .BEAT_W    (BEAT_W)
   ) u_ctrl (
       .clk        (clk),
       .rst_n      (rst_n),
       .ev_valid   (s_valid),
       .second_half(second_half),
-      .drain      (drain),
-      .drain_index(drain_index),
       .out_valid  (op_valid),
-      .out_first  (op_first),
-      .out_last   (op_last)
+      .out_beat   (out_beat)
   );
 
+  wire op_first = op_valid && (out_beat == {BEAT_W{1'b0}});
+  wire op_last = op_valid && (&out_beat);
+
   // MARKER PIPELINE
-  // The butterfly operand register, the two multiplier stages and the
-  // rounding register each take one cycle.
-  reg [MUL_LAT:0] valid_pipe_reg;
-  reg [MUL_LAT:0] first_pipe_reg;
-  reg [MUL_LAT:0] last_pipe_reg;
+  reg [LATENCY-1:0] valid_pipe_reg;
+  reg [LATENCY-1:0] first_pipe_reg;
+  reg [LATENCY-1:0] last_pipe_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_pipe_reg <= {(MUL_LAT + 1) {1'b0}};
-      first_pipe_reg <= {(MUL_LAT + 1) {1'b0}};
-      last_pipe_reg  <= {(MUL_LAT + 1) {1'b0}};
-      m_valid        <= 1'b0;
-      m_first        <= 1'b0;
-      m_last         <= 1'b0;
+      valid_pipe_reg <= {LATENCY{1'b0}};
+      first_pipe_reg <= {LATENCY{1'b0}};
+      last_pipe_reg  <= {LATENCY{1'b0}};
     end else begin
-      valid_pipe_reg <= {valid_pipe_reg[MUL_LAT-1:0], op_valid};
-      first_pipe_reg <= {first_pipe_reg[MUL_LAT-1:0], op_first};
-      last_pipe_reg  <= {last_pipe_reg[MUL_LAT-1:0], op_last};
-      m_valid        <= valid_pipe_reg[MUL_LAT];
-      m_first        <= first_pipe_reg[MUL_LAT];
-      m_last         <= last_pipe_reg[MUL_LAT];
+      valid_pipe_reg <= {valid_pipe_reg[LATENCY-2:0], op_valid};
+      first_pipe_reg <= {first_pipe_reg[LATENCY-2:0], op_first};
+      last_pipe_reg  <= {last_pipe_reg[LATENCY-2:0], op_last};
     end
   end
+
+  assign m_valid = valid_pipe_reg[LATENCY-1];
+  assign m_first = first_pipe_reg[LATENCY-1];
+  assign m_last  = last_pipe_reg[LATENCY-1];
+
+  // -J FOLDING
+  // Operands leave in position order, so the output beat gives the position
+  // bits k1, k2 and k3 of the group, for the fold here and the factors below.
+  wire fold;  // this beat's second operands are multiplied by -j
+
+  generate
+    if (PHASE == 1) begin : g_fold_k1
+      // second operands in the odd half of the group took -j in phase 0
+      assign fold = s_valid && second_half && out_beat[HALF_BIT+1];
+    end else if (PHASE == 2) begin : g_fold_m2
+      // phase 1 left -j on k3 with m = 2
+      assign fold = s_valid && second_half && out_beat[HALF_BIT+1] && !out_beat[HALF_BIT+2];
+    end else begin : g_no_fold
+      assign fold = 1'b0;
+    end
+  endgenerate
 
   // DELAY MEMORY
   // The lanes move in lockstep, so their delay lines share one memory word.
@@ -93,7 +109,10 @@ module bcpr_fft_dif_stage #(
       .head     (delay_head)
   );
 
-  // LANE DATAPATHS
+  // BUTTERFLIES
+  // The operand registers of all lanes, as the factor datapaths read them
+  wire [LANES*ENTRY_W-1:0] op_data;
+
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
@@ -106,17 +125,22 @@ module bcpr_fft_dif_stage #(
       wire [ENTRY_W-1:0] head = delay_head[ENTRY_W*lane+:ENTRY_W];
       wire signed [DIFF_W-1:0] head_re = head[0+:DIFF_W];
       wire signed [DIFF_W-1:0] head_im = head[DIFF_W+:DIFF_W];
-      wire signed [DIFF_W-1:0] sum_re = head_re + x_re;
-      wire signed [DIFF_W-1:0] sum_im = head_im + x_im;
-      wire signed [DIFF_W-1:0] diff_re = head_re - x_re;
-      wire signed [DIFF_W-1:0] diff_im = head_im - x_im;
+
+      // a + c and a - c, or a - j c and a + j c with -j folded in
+      // Folding keeps -j c out of every register, because -j times the most
+      // negative code does not fit in W bits. The sum and difference always
+      // fit in W + 1 bits.
+      wire signed [DIFF_W-1:0] c_re = fold ? x_im : x_re;
+      wire signed [DIFF_W-1:0] sum_re = head_re + c_re;
+      wire signed [DIFF_W-1:0] diff_re = head_re - c_re;
+      wire signed [DIFF_W-1:0] sum_im = fold ? head_im - x_re : head_im + x_im;
+      wire signed [DIFF_W-1:0] diff_im = fold ? head_im + x_re : head_im - x_im;
       assign delay_push[ENTRY_W*lane+:ENTRY_W] = second_half ? {diff_im, diff_re} : {x_im, x_re};
 
       // butterfly output operand
-      // A sum is multiplied by W(0) = 16384, which gives exactly rne((a + c) / 2)
-      // after the shared rounding, so sums and differences share one datapath.
-      // The selects use registered state only: a drain never falls in the
-      // second half of a group, and an operand without a valid beat is dropped.
+      // The selects use registered state and s_valid only: a drain never falls
+      // in the second half of a group, and an operand without a valid beat is
+      // dropped.
       reg signed [DIFF_W-1:0] op_re_reg;
       reg signed [DIFF_W-1:0] op_im_reg;
 
@@ -125,70 +149,98 @@ module bcpr_fft_dif_stage #(
         op_im_reg <= second_half ? sum_im : head_im;
       end
 
-      // twiddle W(i 2^s) for the difference of point i
-      localparam integer LANE_INT = lane;
-      localparam [ADDR_W-1:0] LANE_ADDR = LANE_INT[ADDR_W-1:0];
-      wire [ADDR_W-1:0] index_ext = {{(ADDR_W - INDEX_W) {1'b0}}, drain_index};
-      wire [ADDR_W-1:0] point = index_ext * LANES_ADDR + LANE_ADDR;
-      wire [ADDR_W-1:0] tw_addr = drain ? (point << STAGE) : {ADDR_W{1'b0}};
-      wire signed [TW_W-1:0] tw_re;
-      wire signed [TW_W-1:0] tw_im;
+      assign op_data[ENTRY_W*lane+:ENTRY_W] = {op_im_reg, op_re_reg};
 
-      bcpr_twiddle_rom u_twiddle (
-          .clk (clk),
-          .addr(tw_addr),
-          .wr  (tw_re),
-          .wi  (tw_im)
-      );
-
-      wire signed [PROD_W-1:0] prod_re;
-      wire signed [PROD_W-1:0] prod_im;
-
-      bcpr_cmul #(
-          .A_W   (DIFF_W),
-          .B_W   (TW_W),
-          .CONJ_B(0),
-          .IN_REG(0)
-      ) u_cmul (
-          .clk (clk),
-          .a_re(op_re_reg),
-          .a_im(op_im_reg),
-          .b_re(tw_re),
-          .b_im(tw_im),
-          .p_re(prod_re),
-          .p_im(prod_im)
-      );
-
-      // rounding and saturation
+      wire signed [DIFF_W-1:0] v_re = op_data[ENTRY_W*lane+:DIFF_W];
+      wire signed [DIFF_W-1:0] v_im = op_data[ENTRY_W*lane+DIFF_W+:DIFF_W];
       wire signed [W-1:0] out_re;
       wire signed [W-1:0] out_im;
-      reg signed  [W-1:0] out_re_reg;
-      reg signed  [W-1:0] out_im_reg;
 
-      bcpr_fft_round #(
-          .IN_W (PROD_W),
-          .SHIFT(15),
-          .OUT_W(W)
-      ) u_round_re (
-          .value (prod_re),
-          .result(out_re)
-      );
+      // FACTOR AND ROUNDING
+      if (USE_TWIDDLE != 0) begin : g_twiddle
+        wire [BEAT_W-1:0] next_beat = out_beat + 1'b1;
+        wire [2:0] k = {out_beat[HALF_BIT], out_beat[HALF_BIT+1], out_beat[HALF_BIT+2]};
+        wire [2:0] k_next = {next_beat[HALF_BIT], next_beat[HALF_BIT+1], next_beat[HALF_BIT+2]};
+        wire restart;
 
-      bcpr_fft_round #(
-          .IN_W (PROD_W),
-          .SHIFT(15),
-          .OUT_W(W)
-      ) u_round_im (
-          .value (prod_im),
-          .result(out_im)
-      );
+        if (HALF_BIT > 0) begin : g_run
+          assign restart = ~|next_beat[HALF_BIT-1:0];
+        end else begin : g_single
+          assign restart = 1'b1;
+        end
 
-      always @(posedge clk) begin
-        out_re_reg <= out_re;
-        out_im_reg <= out_im;
+        bcpr_fft_dif_twiddle #(
+            .LANES(LANES),
+            .LANE (lane),
+            .W    (W),
+            .GROUP(GROUP)
+        ) u_twiddle (
+            .clk      (clk),
+            .rst_n    (rst_n),
+            .advance  (op_valid),
+            .restart  (restart),
+            .k        (k),
+            .k_next   (k_next),
+            .v_re     (v_re),
+            .v_im     (v_im),
+            .result_re(out_re),
+            .result_im(out_im)
+        );
+      end else if (USE_W8 != 0) begin : g_w8
+        // k3 and k1 set, m = 1 + 2 k2, registered with the operand
+        reg scale_reg;
+        reg minus_reg;
+
+        always @(posedge clk) begin
+          scale_reg <= op_valid && out_beat[HALF_BIT-1] && out_beat[HALF_BIT+1];
+          minus_reg <= out_beat[HALF_BIT];
+        end
+
+        bcpr_fft_dif_w8 #(
+            .W(W)
+        ) u_w8 (
+            .clk      (clk),
+            .scale    (scale_reg),
+            .minus    (minus_reg),
+            .v_re     (v_re),
+            .v_im     (v_im),
+            .result_re(out_re),
+            .result_im(out_im)
+        );
+      end else begin : g_halve
+        wire signed [W-1:0] half_re;
+        wire signed [W-1:0] half_im;
+        reg signed  [W-1:0] half_re_reg;
+        reg signed  [W-1:0] half_im_reg;
+
+        bcpr_fft_round #(
+            .IN_W (DIFF_W),
+            .SHIFT(1),
+            .OUT_W(W)
+        ) u_round_re (
+            .value (v_re),
+            .result(half_re)
+        );
+
+        bcpr_fft_round #(
+            .IN_W (DIFF_W),
+            .SHIFT(1),
+            .OUT_W(W)
+        ) u_round_im (
+            .value (v_im),
+            .result(half_im)
+        );
+
+        always @(posedge clk) begin
+          half_re_reg <= half_re;
+          half_im_reg <= half_im;
+        end
+
+        assign out_re = half_re_reg;
+        assign out_im = half_im_reg;
       end
 
-      assign m_data[2*W*lane+:2*W] = {out_im_reg, out_re_reg};
+      assign m_data[2*W*lane+:2*W] = {out_im, out_re};
     end
   endgenerate
 

@@ -1,4 +1,4 @@
-// Forward 2,048-point FFT, radix-2 decimation in frequency, elastic stages
+// Forward 2,048-point FFT, radix-2^3 decimation in frequency, elastic stages
 `include "bcpr_defines.vh"
 
 module bcpr_fft_fwd #(
@@ -24,14 +24,10 @@ module bcpr_fft_fwd #(
   localparam integer BEAT_STAGES = $clog2(LANES);
   localparam integer SDF_STAGES = STAGES - BEAT_STAGES;
   localparam integer BEAT_W = LANES * 2 * W;
-  localparam integer SDF_LATENCY = 4;  // operand, two multiplier stages, rounding
-  localparam integer BEAT_LATENCY = 2;
 
-  // Cycles from in_last to out_last: 2,091 at LANES 1, 551 at LANES 4.
-  /* verilator lint_off UNUSEDPARAM */
-  localparam integer LATENCY = `BCPR_NFFT / LANES - 1 + SDF_LATENCY * SDF_STAGES +
-      BEAT_LATENCY * BEAT_STAGES;
-  /* verilator lint_on UNUSEDPARAM */
+  // Cycles from in_last to out_last: 2,084 at LANES 1, 548 at LANES 4. A
+  // delay-feedback stage takes 2, 4 or 5 cycles by its phase in the radix-2^3
+  // group, and a stage inside a beat takes 2.
 
   // STAGE CHAIN
   wire [STAGES:0] chain_valid;

@@ -225,3 +225,394 @@ bind bcpr_int_fft bcpr_int_fft_checker u_int_fft_checker (
     .bin_first  (bin_first),
     .bin_valid  (bin_valid)
 );
+
+// FORWARD RADIX-2^3 COVERAGE
+// Each cover also keeps a count, printed at the end of the run as
+// "cover <instance>.<name> <count>", because the unit test fails on a cover
+// that was never reached.
+
+module bcpr_fft_quadrant_count #(
+    parameter integer W = 18
+) (
+    input wire                clk,
+    input wire                hit,
+    input wire signed [W-1:0] value_re,
+    input wire signed [W-1:0] value_im
+);
+
+  // quadrants as (re > 0, im >= 0) and its turns by j
+  wire [3:0] quadrant;
+  assign quadrant[0] = hit && (value_re > 0) && (value_im >= 0);
+  assign quadrant[1] = hit && (value_re <= 0) && (value_im > 0);
+  assign quadrant[2] = hit && (value_re < 0) && (value_im <= 0);
+  assign quadrant[3] = hit && (value_re >= 0) && (value_im < 0);
+
+  integer count [0:3];
+  integer index;
+
+  initial begin
+    for (index = 0; index < 4; index = index + 1) count[index] = 0;
+  end
+
+  always @(posedge clk) begin
+    for (index = 0; index < 4; index = index + 1) begin
+      if (quadrant[index] === 1'b1) count[index] <= count[index] + 1;
+    end
+  end
+
+  c_quadrant_0 :
+  cover property (@(posedge clk) quadrant[0]);
+  c_quadrant_1 :
+  cover property (@(posedge clk) quadrant[1]);
+  c_quadrant_2 :
+  cover property (@(posedge clk) quadrant[2]);
+  c_quadrant_3 :
+  cover property (@(posedge clk) quadrant[3]);
+
+  final begin
+    for (index = 0; index < 4; index = index + 1)
+    $display("cover %m.quadrant_%0d %0d", index, count[index]);
+  end
+
+endmodule
+
+module bcpr_fft_tie_count #(
+    parameter integer IN_W  = 19,
+    parameter integer SHIFT = 1
+) (
+    input wire            clk,
+    input wire            hit,
+    input wire [IN_W-1:0] value
+);
+
+  // an exact half, rounded down to an even floor or up from an odd one
+  wire below_half_zero;
+  wire tie = hit && value[SHIFT-1] && below_half_zero;
+  wire tie_down = tie && !value[SHIFT];
+  wire tie_up = tie && value[SHIFT];
+
+  integer down_count = 0;
+  integer up_count = 0;
+
+  generate
+    if (SHIFT > 1) begin : g_sticky
+      assign below_half_zero = (value[SHIFT-2:0] == '0);
+    end else begin : g_no_sticky
+      assign below_half_zero = 1'b1;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (tie_down === 1'b1) down_count <= down_count + 1;
+    if (tie_up === 1'b1) up_count <= up_count + 1;
+  end
+
+  c_tie_down :
+  cover property (@(posedge clk) tie_down);
+  c_tie_up :
+  cover property (@(posedge clk) tie_up);
+
+  final begin
+    $display("cover %m.tie_down %0d", down_count);
+    $display("cover %m.tie_up %0d", up_count);
+  end
+
+endmodule
+
+module bcpr_fft_dif_cover #(
+    parameter integer LANES = 4,
+    parameter integer W     = 18,
+    parameter integer STAGE = 0
+) (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     fold,
+    input wire [    LANES*2*W-1:0] s_data,
+    input wire                     op_valid_reg,
+    input wire [LANES*2*(W+1)-1:0] op_data
+);
+
+  localparam integer GROUP = 3 * (STAGE / 3);
+  localparam integer PHASE = STAGE - GROUP;
+  localparam integer GROUP_SPAN = 2048 >> GROUP;
+  localparam integer HALVES = (PHASE == 0 || (PHASE == 1 && GROUP_SPAN < 8)) ? 1 : 0;
+  localparam logic signed [W-1:0] MOST_NEGATIVE = {1'b1, {(W - 1) {1'b0}}};
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire signed [W-1:0] c_re = s_data[2*W*lane+:W];
+      wire signed [W-1:0] c_im = s_data[2*W*lane+W+:W];
+
+      if (PHASE != 0) begin : g_fold
+        // the second operand that -j multiplies, and the code it cannot negate
+        wire most_negative = rst_n && fold && (c_re == MOST_NEGATIVE || c_im == MOST_NEGATIVE);
+        integer most_negative_count = 0;
+
+        always @(posedge clk) begin
+          if (most_negative === 1'b1) most_negative_count <= most_negative_count + 1;
+        end
+
+        c_fold_most_negative :
+        cover property (@(posedge clk) most_negative);
+
+        final $display("cover %m.fold_most_negative %0d", most_negative_count);
+
+        bcpr_fft_quadrant_count #(
+            .W(W)
+        ) u_fold (
+            .clk     (clk),
+            .hit     (rst_n && fold),
+            .value_re(c_re),
+            .value_im(c_im)
+        );
+      end
+
+      if (HALVES != 0) begin : g_halve
+        bcpr_fft_tie_count #(
+            .IN_W (W + 1),
+            .SHIFT(1)
+        ) u_tie_re (
+            .clk  (clk),
+            .hit  (rst_n && op_valid_reg),
+            .value(op_data[2*(W+1)*lane+:W+1])
+        );
+
+        bcpr_fft_tie_count #(
+            .IN_W (W + 1),
+            .SHIFT(1)
+        ) u_tie_im (
+            .clk  (clk),
+            .hit  (rst_n && op_valid_reg),
+            .value(op_data[2*(W+1)*lane+W+1+:W+1])
+        );
+      end
+    end
+  endgenerate
+
+endmodule
+
+module bcpr_fft_dif_w8_cover #(
+    parameter integer W = 18,
+    parameter integer PROD_W = W + 17
+) (
+    input wire                     clk,
+    input wire                     scale,
+    input wire                     minus,
+    input wire signed [       W:0] v_re,
+    input wire signed [       W:0] v_im,
+    input wire                     scale_pre_reg,
+    input wire        [PROD_W-1:0] prod_re_reg,
+    input wire        [PROD_W-1:0] prod_im_reg
+);
+
+  reg scale_prod_reg = 1'b0;
+
+  always @(posedge clk) scale_prod_reg <= scale_pre_reg;
+
+  // the value that (K, -K) and (-K, -K) multiply
+  bcpr_fft_quadrant_count #(
+      .W(W + 1)
+  ) u_m1 (
+      .clk     (clk),
+      .hit     (scale && !minus),
+      .value_re(v_re),
+      .value_im(v_im)
+  );
+
+  bcpr_fft_quadrant_count #(
+      .W(W + 1)
+  ) u_m3 (
+      .clk     (clk),
+      .hit     (scale && minus),
+      .value_re(v_re),
+      .value_im(v_im)
+  );
+
+  // ties of the products by K
+  bcpr_fft_tie_count #(
+      .IN_W (PROD_W),
+      .SHIFT(15)
+  ) u_tie_re (
+      .clk  (clk),
+      .hit  (scale_prod_reg),
+      .value(prod_re_reg)
+  );
+
+  bcpr_fft_tie_count #(
+      .IN_W (PROD_W),
+      .SHIFT(15)
+  ) u_tie_im (
+      .clk  (clk),
+      .hit  (scale_prod_reg),
+      .value(prod_im_reg)
+  );
+
+endmodule
+
+module bcpr_fft_dif_twiddle_cover #(
+    parameter integer PROD_W = 36
+) (
+    input wire              clk,
+    input wire              rst_n,
+    input wire              advance,
+    input wire [PROD_W-1:0] prod_re,
+    input wire [PROD_W-1:0] prod_im
+);
+
+  // operand register, pre-add, products, post-add
+  reg [3:0] advance_pipe_reg = 4'd0;
+
+  always @(posedge clk) advance_pipe_reg <= {advance_pipe_reg[2:0], rst_n && advance};
+
+  bcpr_fft_tie_count #(
+      .IN_W (PROD_W),
+      .SHIFT(15)
+  ) u_tie_re (
+      .clk  (clk),
+      .hit  (advance_pipe_reg[3]),
+      .value(prod_re)
+  );
+
+  bcpr_fft_tie_count #(
+      .IN_W (PROD_W),
+      .SHIFT(15)
+  ) u_tie_im (
+      .clk  (clk),
+      .hit  (advance_pipe_reg[3]),
+      .value(prod_im)
+  );
+
+endmodule
+
+module bcpr_fft_beat_cover #(
+    parameter integer LANES   = 4,
+    parameter integer W       = 18,
+    parameter integer HALF    = 1,
+    parameter integer INVERSE = 0
+) (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     s_valid,
+    input wire [    LANES*2*W-1:0] s_data,
+    input wire                     valid_reg,
+    input wire [LANES*2*(W+1)-1:0] sum_data
+);
+
+  localparam logic signed [W-1:0] MOST_NEGATIVE = {1'b1, {(W - 1) {1'b0}}};
+
+  genvar lane;
+  generate
+    if (INVERSE == 0) begin : g_forward
+      if (HALF == 1) begin : g_fold
+        // position 3 of every four carries the -j of the half-span 2 stage
+        wire signed [W-1:0] c_re = s_data[2*W*3+:W];
+        wire signed [W-1:0] c_im = s_data[2*W*3+W+:W];
+        wire most_negative = rst_n && s_valid && (c_re == MOST_NEGATIVE || c_im == MOST_NEGATIVE);
+        integer most_negative_count = 0;
+
+        always @(posedge clk) begin
+          if (most_negative === 1'b1) most_negative_count <= most_negative_count + 1;
+        end
+
+        c_fold_most_negative :
+        cover property (@(posedge clk) most_negative);
+
+        final $display("cover %m.fold_most_negative %0d", most_negative_count);
+
+        bcpr_fft_quadrant_count #(
+            .W(W)
+        ) u_fold (
+            .clk     (clk),
+            .hit     (rst_n && s_valid),
+            .value_re(c_re),
+            .value_im(c_im)
+        );
+      end
+
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        bcpr_fft_tie_count #(
+            .IN_W (W + 1),
+            .SHIFT(1)
+        ) u_tie_re (
+            .clk  (clk),
+            .hit  (rst_n && valid_reg),
+            .value(sum_data[2*(W+1)*lane+:W+1])
+        );
+
+        bcpr_fft_tie_count #(
+            .IN_W (W + 1),
+            .SHIFT(1)
+        ) u_tie_im (
+            .clk  (clk),
+            .hit  (rst_n && valid_reg),
+            .value(sum_data[2*(W+1)*lane+W+1+:W+1])
+        );
+      end
+    end
+  endgenerate
+
+endmodule
+
+bind bcpr_fft_dif_ctrl bcpr_fft_ctrl_checker #(
+    .LANES     (LANES),
+    .HALF_BEATS(HALF_BEATS)
+) u_fft_ctrl_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ev_second(ev_second),
+    .drain    (drain),
+    .out_first(out_valid && out_beat == '0),
+    .out_last (out_valid && (&out_beat))
+);
+
+bind bcpr_fft_dif_stage bcpr_fft_dif_cover #(
+    .LANES(LANES),
+    .W    (W),
+    .STAGE(STAGE)
+) u_fft_dif_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .fold        (fold),
+    .s_data      (s_data),
+    .op_valid_reg(valid_pipe_reg[0]),
+    .op_data     (op_data)
+);
+
+bind bcpr_fft_dif_w8 bcpr_fft_dif_w8_cover #(
+    .W     (W),
+    .PROD_W(PROD_W)
+) u_fft_dif_w8_cover (
+    .clk          (clk),
+    .scale        (scale),
+    .minus        (minus),
+    .v_re         (v_re),
+    .v_im         (v_im),
+    .scale_pre_reg(scale_pre_reg),
+    .prod_re_reg  (prod_re_reg),
+    .prod_im_reg  (prod_im_reg)
+);
+
+bind bcpr_fft_dif_twiddle bcpr_fft_dif_twiddle_cover #(
+    .PROD_W(PROD_W)
+) u_fft_dif_twiddle_cover (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .advance(advance),
+    .prod_re(prod_re),
+    .prod_im(prod_im)
+);
+
+bind bcpr_fft_beat_stage bcpr_fft_beat_cover #(
+    .LANES  (LANES),
+    .W      (W),
+    .HALF   (HALF),
+    .INVERSE(INVERSE)
+) u_fft_beat_cover (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .s_valid  (s_valid),
+    .s_data   (s_data),
+    .valid_reg(valid_reg),
+    .sum_data (sum_data)
+);

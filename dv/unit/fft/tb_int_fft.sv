@@ -6,7 +6,7 @@ module tb_int_fft;
   `define INT_LANES 4
 `endif
 `ifndef BIN_LATENCY
-  `define BIN_LATENCY 555
+  `define BIN_LATENCY 552
 `endif
 `ifndef INT_BLOCKS
   `define INT_BLOCKS 3

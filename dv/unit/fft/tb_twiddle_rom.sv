@@ -6,7 +6,9 @@ module tb_twiddle_rom;
   reg [10:0] addr = 11'd0;
   wire signed [15:0] wr;
   wire signed [15:0] wi;
-  reg [31:0] expected[0:POINTS-1];
+  wire signed [15:0] ws;
+  wire signed [15:0] wd;
+  reg [63:0] expected[0:POINTS-1];
   integer q;
   integer errors = 0;
 
@@ -16,7 +18,9 @@ module tb_twiddle_rom;
       .clk (clk),
       .addr(addr),
       .wr  (wr),
-      .wi  (wi)
+      .wi  (wi),
+      .ws  (ws),
+      .wd  (wd)
   );
 
   initial begin
@@ -25,9 +29,10 @@ module tb_twiddle_rom;
       @(negedge clk);
       addr = q[10:0];
       @(negedge clk);
-      if ({wr, wi} !== expected[q]) begin
+      if ({wr, wi, ws, wd} !== expected[q]) begin
         errors = errors + 1;
-        if (errors < 10) $error("q=%0d got (%0d, %0d) expected %h", q, wr, wi, expected[q]);
+        if (errors < 10)
+          $error("q=%0d got (%0d, %0d, %0d, %0d) expected %h", q, wr, wi, ws, wd, expected[q]);
       end
     end
     if (errors == 0) $display("twiddle ROM: %0d addresses match", POINTS);

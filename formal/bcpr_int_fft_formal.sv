@@ -15,10 +15,24 @@ module bcpr_int_fft_formal (
   localparam integer BEATS = `BCPR_NFFT / LANES;
   localparam [8:0] LAST_BEAT = BEATS - 1;
 
-  // Input, square and intensity registers, the FFT core (four cycles per
-  // delay-feedback stage, two per in-beat stage, after the block's last beat)
-  // and the bin register. This is 555 cycles at 2,048 points.
-  localparam integer CORE_LATENCY = BEATS - 1 + 4 * (`BCPR_LOG2_NFFT - 2) + 2 * 2;
+  // Input, square and intensity registers, the FFT core and the bin register.
+  // A delay-feedback stage takes 2, 4 or 5 cycles by its phase in its
+  // radix-2^3 group (2 in a group too short for W8 factors) after the block's
+  // last beat, and a stage inside the beat takes 2. This is 552 cycles at
+  // 2,048 points.
+  function automatic integer core_latency();
+    integer stage;
+    integer total;
+    total = BEATS - 1 + 2 * 2;
+    for (stage = 0; stage < `BCPR_LOG2_NFFT - 2; stage = stage + 1) begin
+      if (stage % 3 == 2) total = total + 5;
+      else if (stage % 3 == 1 && (`BCPR_NFFT >> (stage - 1)) >= 8) total = total + 4;
+      else total = total + 2;
+    end
+    return total;
+  endfunction
+
+  localparam integer CORE_LATENCY = core_latency();
   localparam [10:0] LATENCY = 11'(3 + CORE_LATENCY + 1);
 
   logic [8:0] beat_reg;

@@ -1,19 +1,22 @@
 # Fixed fft_in to bin latency of the intensity FFT unit at LANES 4. The
-# transform is cut to 64 points, so a block is 16 beats and the latency
-# 39 cycles. The bin data takes no part, so only the control remains.
+# transform is cut to 32 points, which keeps the 2,048-point stage structure
+# (full radix-2^3 groups, then a group of two stages inside the beat), so a
+# block is 8 beats and the latency 26 cycles. The bin data takes no part, so
+# only the control remains. Depth 56 covers the latency of the first three
+# blocks.
 # PDR did not converge within minutes, so the check is bounded.
 [tasks]
 bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 80
+bmc: depth 56
 
 [engines]
 bmc: abc bmc3
 
 [script]
-read_slang --single-unit -D FORMAL -D SMALL_LOG2_NFFT=6 -I . bcpr_defines_small.vh bcpr_ram_sp.v bcpr_fifo_pr.v bcpr_fft_round.v bcpr_fft_delay.v bcpr_fft_sdf_ctrl.v bcpr_twiddle_rom.v bcpr_cmul.v bcpr_fft_dif_stage.v bcpr_fft_beat_stage.v bcpr_fft_fwd.v bcpr_int_fft.v bcpr_int_fft_formal.sv --top bcpr_int_fft_formal
+read_slang --single-unit -D FORMAL -D SMALL_LOG2_NFFT=5 -I . bcpr_defines_small.vh bcpr_ram_sp.v bcpr_fifo_pr.v bcpr_fft_round.v bcpr_fft_delay.v bcpr_fft_dif_ctrl.v bcpr_twiddle_rom.v bcpr_cmul3.v bcpr_fft_dif_w8.v bcpr_fft_dif_twiddle.v bcpr_fft_dif_stage.v bcpr_fft_beat_stage.v bcpr_fft_fwd.v bcpr_int_fft.v bcpr_int_fft_formal.sv --top bcpr_int_fft_formal
 prep -top bcpr_int_fft_formal
 memory_map
 opt_clean
@@ -30,9 +33,11 @@ bcpr_defines_small.vh
 ../rtl/bcpr_fifo_pr.v
 ../rtl/bcpr_fft_round.v
 ../rtl/bcpr_fft_delay.v
-../rtl/bcpr_fft_sdf_ctrl.v
+../rtl/bcpr_fft_dif_ctrl.v
 ../rtl/bcpr_twiddle_rom.v
-../rtl/bcpr_cmul.v
+../rtl/bcpr_cmul3.v
+../rtl/bcpr_fft_dif_w8.v
+../rtl/bcpr_fft_dif_twiddle.v
 ../rtl/bcpr_fft_dif_stage.v
 ../rtl/bcpr_fft_beat_stage.v
 ../rtl/bcpr_fft_fwd.v

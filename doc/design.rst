@@ -181,7 +181,8 @@ Flow control
 The forward FFT stages are elastic: each stage's delay memory is a FIFO that
 takes the new segment's samples as they arrive and drains the previous
 segment's tail every cycle, so a segment's last bin leaves a fixed time after
-its last beat whatever the input does next.
+its last beat whatever the input does next. Input gaps only put gaps in the
+bin stream.
 
 theta pulses ``s2_start`` with ``s2_beats`` = W / LANES when it starts the
 rotation read of a segment, and bcpr_out subtracts the beats from its credit
@@ -233,12 +234,78 @@ the same cycle is built from paired rows, separate banks or flip-flops. The D
 table is read 1,280 taps wide every cycle, so at LANES 4 both of its banks
 are flip-flop arrays.
 
+Forward FFT cores
+-----------------
+
+Each forward FFT is a chain of radix-2 butterflies with single delay
+feedback, taken three stages at a time as radix-2^3 groups that start at
+stages 0, 3, 6 and 9. At LANES 4 the four lanes run the half-spans 1,024 down
+to 4 in lockstep and share one delay memory word per stage. The half-spans 2
+and 1 pair lanes within a beat (``bcpr_fft_beat_stage``). At LANES 1 all
+eleven stages use delay feedback. Points enter in natural order and bins
+leave in bit-reversed order.
+
+The factor after a butterfly depends on the stage's phase in its group:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Stages
+     - Factor
+     - Cycles
+     - Real multipliers per lane
+   * - 0
+     - 0, 3, 6, 9
+     - -j on the last quarter of the group, applied by the next stage
+     - 2
+     - 0
+   * - 1
+     - 1, 4, 7
+     - (K, -K) and (-K, -K) by shift and add, -j (m = 2) applied by the next
+       stage
+     - 4
+     - 0
+   * - 1
+     - 10
+     - none
+     - 2
+     - 0
+   * - 2
+     - 2, 5, 8
+     - general twiddle W(q)
+     - 5
+     - 3
+
+A -j is never stored. The next stage takes the flagged second operand c as
+(c_im, -c_re) inside its add and subtract, because -j times the most negative
+18-bit code needs 19 bits. The sums and differences fit in 19 bits with or
+without the fold. Which operands are flagged follows from the position bits
+k1, k2 and k3 of the specification. Operands leave a stage in position
+order, so ``bcpr_fft_dif_ctrl`` counts the output beats next to the drain
+count, and the bits of that count select the fold and the factors.
+
+The W8 stage (``bcpr_fft_dif_w8``) forms v_re + v_im and v_im - v_re, or
+their negations for m = 3, in a 21-bit pre-add stage. The next stage
+multiplies by K = 11,585 as six shifted terms in one carry-save tree and
+carry-propagate add. Operands without a W8 factor take 2^14 there instead of
+K, so every position of the stage rounds the same 35-bit product by 2^15.
+
+The twiddle stage (``bcpr_fft_dif_twiddle``) reads W(q) and the sums the
+product needs from its own copy of ``bcpr_twiddle_rom`` per lane. The index
+q = n4 (k1 + 2 k2 + 4 k3) 2^G is an accumulator that steps by LANES k 2^G per
+beat and restarts at each half-span, so no address product is formed. The
+table's output register meets the butterfly operand register, and
+``bcpr_cmul3`` (pre-add, full-width products, post-add) feeds the rounding
+register. At LANES 4 a forward FFT therefore has 4 lanes x 3 twiddle stages x
+3 = 36 real multipliers, and nothing else in it multiplies two signals.
+
 Latency
 -------
 
 The figures below are the unit latencies at LANES 4 as the unit testbenches
-measure them. The forward FFT cores take 551 cycles from a block's last beat
-to its last bin, and the inverse cores 560 cycles from their last input to
+measure them. The forward FFT cores take 548 cycles from a block's last beat
+to its last bin (2,084 at LANES 1), and the inverse cores 560 cycles from their last input to
 their last output.
 
 .. list-table::
@@ -247,7 +314,7 @@ their last output.
    * - Step
      - Cycles
    * - last input beat to last bin (bcpr_int_fft)
-     - 555
+     - 552
    * - last bin to spectrum slot complete (bcpr_fd_mimo)
      - at most 153
    * - slot complete to first theta written (bcpr_theta)

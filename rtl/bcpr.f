@@ -14,9 +14,13 @@ rtl/bcpr_fd_unpack.v
 rtl/bcpr_fft_beat_stage.v
 rtl/bcpr_fft_delay.v
 rtl/bcpr_fft_dif_stage.v
+rtl/bcpr_fft_dit_ctrl.v
+rtl/bcpr_fft_dit_lanes.v
 rtl/bcpr_fft_dit_stage.v
+rtl/bcpr_fft_dit_w8.v
 rtl/bcpr_fft_fwd.v
 rtl/bcpr_fft_inv.v
+rtl/bcpr_fft_inv_twiddle.v
 rtl/bcpr_fft_round.v
 rtl/bcpr_fft_sdf_ctrl.v
 rtl/bcpr_fifo_pr.v

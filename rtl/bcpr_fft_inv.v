@@ -1,4 +1,4 @@
-// Inverse 2,048-point FFT, radix-2 decimation in time, elastic stages
+// Inverse 2,048-point FFT, radix-2^3 decimation in time, elastic stages
 `include "bcpr_defines.vh"
 
 module bcpr_fft_inv #(
@@ -9,7 +9,7 @@ module bcpr_fft_inv #(
     input  wire                 rst_n,
     input  wire                 in_valid,
     input  wire [LANES*2*W-1:0] in_data,
-    // Framing follows from the beat count, and the bound checker holds
+    // Framing follows from the beat count. The shared core checker holds
     // in_last to it.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                 in_last,
@@ -21,72 +21,101 @@ module bcpr_fft_inv #(
 );
 
   localparam integer STAGES = `BCPR_LOG2_NFFT;
-  localparam integer BEAT_STAGES = $clog2(LANES);
-  localparam integer SDF_STAGES = STAGES - BEAT_STAGES;
+  localparam integer LANE_STAGES = $clog2(LANES);
+  localparam integer UNITS = STAGES + 3;  // with the twiddles before stages 2, 5 and 8
   localparam integer BEAT_W = LANES * 2 * W;
-  localparam integer SDF_LATENCY = 5;  // operand, two multiplier stages, butterfly, rounding
-  localparam integer BEAT_LATENCY = 2;
+  localparam integer BLOCK_BEAT_W = STAGES - LANE_STAGES;
 
-  // Cycles from in_last to out_last: 2,102 at LANES 1, 560 at LANES 4.
-  /* verilator lint_off UNUSEDPARAM */
-  localparam integer LATENCY = `BCPR_NFFT / LANES - 1 + SDF_LATENCY * SDF_STAGES +
-      BEAT_LATENCY * BEAT_STAGES;
-  /* verilator lint_on UNUSEDPARAM */
-
-  // STAGE CHAIN
-  wire [STAGES:0] chain_valid;
-  wire [STAGES:0] chain_first;
-  wire [STAGES:0] chain_last;
-  wire [(STAGES+1)*BEAT_W-1:0] chain_data;
+  // UNIT CHAIN
+  // Stage s takes link s + (s + 1) / 3, and a twiddle sits in the link
+  // before stages 2, 5 and 8.
+  wire [UNITS:0] chain_valid;
+  wire [(UNITS+1)*BEAT_W-1:0] chain_data;
 
   assign chain_valid[0] = in_valid;
   assign chain_data[0+:BEAT_W] = in_data;
-  assign chain_first[0] = 1'b0;
-  assign chain_last[0] = 1'b0;
 
   genvar stage;
   generate
     for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
-      if (stage < BEAT_STAGES) begin : g_beat
-        bcpr_fft_beat_stage #(
-            .LANES  (LANES),
-            .W      (W),
-            .HALF   (1 << stage),
-            .INVERSE(1)
+      localparam integer LINK = stage + (stage + 1) / 3;
+      // from stage 2 on, the place in the group of three: 0 plain, 1 j, 2 W8
+      localparam integer ROLE = (stage + 1) % 3;
+      localparam integer ROTATE = (stage == 1 || (stage > 1 && ROLE == 1)) ? 1 : 0;
+
+      if (stage % 3 == 2) begin : g_twiddle
+        bcpr_fft_inv_twiddle #(
+            .LANES(LANES),
+            .W    (W),
+            .GROUP(stage)
+        ) u_twiddle (
+            .clk    (clk),
+            .rst_n  (rst_n),
+            .s_valid(chain_valid[LINK-1]),
+            .s_data (chain_data[(LINK-1)*BEAT_W+:BEAT_W]),
+            .m_valid(chain_valid[LINK]),
+            .m_data (chain_data[LINK*BEAT_W+:BEAT_W])
+        );
+      end
+
+      if (stage < LANE_STAGES) begin : g_lanes
+        bcpr_fft_dit_lanes #(
+            .LANES(LANES),
+            .W    (W),
+            .HALF (1 << stage)
         ) u_stage (
             .clk    (clk),
             .rst_n  (rst_n),
-            .s_valid(chain_valid[stage]),
-            .s_data (chain_data[stage*BEAT_W+:BEAT_W]),
-            .s_first(chain_first[stage]),
-            .s_last (chain_last[stage]),
-            .m_valid(chain_valid[stage+1]),
-            .m_data (chain_data[(stage+1)*BEAT_W+:BEAT_W]),
-            .m_first(chain_first[stage+1]),
-            .m_last (chain_last[stage+1])
+            .s_valid(chain_valid[LINK]),
+            .s_data (chain_data[LINK*BEAT_W+:BEAT_W]),
+            .m_valid(chain_valid[LINK+1]),
+            .m_data (chain_data[(LINK+1)*BEAT_W+:BEAT_W])
         );
-      end else begin : g_sdf
-        bcpr_fft_dit_stage #(
+      end else if (ROLE == 2 && stage > 1) begin : g_w8
+        bcpr_fft_dit_w8 #(
             .LANES(LANES),
             .W    (W),
             .STAGE(stage)
         ) u_stage (
             .clk    (clk),
             .rst_n  (rst_n),
-            .s_valid(chain_valid[stage]),
-            .s_data (chain_data[stage*BEAT_W+:BEAT_W]),
-            .m_valid(chain_valid[stage+1]),
-            .m_data (chain_data[(stage+1)*BEAT_W+:BEAT_W]),
-            .m_first(chain_first[stage+1]),
-            .m_last (chain_last[stage+1])
+            .s_valid(chain_valid[LINK]),
+            .s_data (chain_data[LINK*BEAT_W+:BEAT_W]),
+            .m_valid(chain_valid[LINK+1]),
+            .m_data (chain_data[(LINK+1)*BEAT_W+:BEAT_W])
+        );
+      end else begin : g_sdf
+        bcpr_fft_dit_stage #(
+            .LANES (LANES),
+            .W     (W),
+            .STAGE (stage),
+            .ROTATE(ROTATE)
+        ) u_stage (
+            .clk    (clk),
+            .rst_n  (rst_n),
+            .s_valid(chain_valid[LINK]),
+            .s_data (chain_data[LINK*BEAT_W+:BEAT_W]),
+            .m_valid(chain_valid[LINK+1]),
+            .m_data (chain_data[(LINK+1)*BEAT_W+:BEAT_W])
         );
       end
     end
   endgenerate
 
-  assign out_valid = chain_valid[STAGES];
-  assign out_data  = chain_data[STAGES*BEAT_W+:BEAT_W];
-  assign out_first = chain_first[STAGES];
-  assign out_last  = chain_last[STAGES];
+  // OUTPUT FRAMING
+  reg [BLOCK_BEAT_W-1:0] out_beat_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_beat_reg <= {BLOCK_BEAT_W{1'b0}};
+    end else if (out_valid) begin
+      out_beat_reg <= out_beat_reg + 1'b1;
+    end
+  end
+
+  assign out_valid = chain_valid[UNITS];
+  assign out_data  = chain_data[UNITS*BEAT_W+:BEAT_W];
+  assign out_first = out_valid && (out_beat_reg == {BLOCK_BEAT_W{1'b0}});
+  assign out_last  = out_valid && (&out_beat_reg);
 
 endmodule

@@ -2,20 +2,21 @@
 `include "bcpr_defines.vh"
 
 module bcpr_fft_dit_lanes #(
-    parameter integer LANES = 4,
-    parameter integer W     = `BCPR_IFFT_W,
-    parameter integer HALF  = 1              // half-span in points, below LANES
+    parameter integer LANES      = 4,
+    parameter integer W          = `BCPR_IFFT_W,
+    parameter integer HALF       = 1,             // half-span in points, below LANES
+    parameter integer TRANSFORMS = 1              // transforms run in lockstep
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire                 s_valid,
-    input  wire [LANES*2*W-1:0] s_data,
-    output reg                  m_valid,
-    output wire [LANES*2*W-1:0] m_data
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            s_valid,
+    input  wire [TRANSFORMS*LANES*2*W-1:0] s_data,
+    output reg                             m_valid,
+    output wire [TRANSFORMS*LANES*2*W-1:0] m_data
 );
 
   localparam integer SUM_W = W + 1;
-  localparam integer PAIRS = LANES / 2;
+  localparam integer PAIRS = TRANSFORMS * LANES / 2;
 
   reg valid_reg;
 
@@ -36,6 +37,7 @@ module bcpr_fft_dit_lanes #(
   genvar part;
   generate
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
+      // the lanes of transform t start at point t LANES
       localparam integer OFFSET = pair % HALF;
       localparam integer LO = (pair / HALF) * 2 * HALF + OFFSET;
       localparam integer HI = LO + HALF;

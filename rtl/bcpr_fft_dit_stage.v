@@ -2,22 +2,24 @@
 `include "bcpr_defines.vh"
 
 module bcpr_fft_dit_stage #(
-    parameter integer LANES  = 4,
-    parameter integer W      = `BCPR_IFFT_W,
-    parameter integer STAGE  = 2,
-    parameter integer ROTATE = 0              // 1: j on the upper half of every second half
+    parameter integer LANES      = 4,
+    parameter integer W          = `BCPR_IFFT_W,
+    parameter integer STAGE      = 2,
+    parameter integer ROTATE     = 0,             // 1: j on the upper half of every second half
+    parameter integer TRANSFORMS = 1              // transforms run in lockstep
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire                 s_valid,
-    input  wire [LANES*2*W-1:0] s_data,
-    output reg                  m_valid,
-    output wire [LANES*2*W-1:0] m_data
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            s_valid,
+    input  wire [TRANSFORMS*LANES*2*W-1:0] s_data,
+    output reg                             m_valid,
+    output wire [TRANSFORMS*LANES*2*W-1:0] m_data
 );
 
   localparam integer HALF_BEATS = (1 << STAGE) / LANES;
   localparam integer SUM_W = W + 1;
   localparam integer ENTRY_W = 2 * SUM_W;
+  localparam integer PATHS = TRANSFORMS * LANES;
 
   // SEQUENCING
   wire second_half;
@@ -53,12 +55,12 @@ module bcpr_fft_dit_stage #(
 
   // DELAY MEMORY
   // First operands wait here for their pair, then the differences for their
-  // turn. The lanes share one memory word.
-  wire [LANES*ENTRY_W-1:0] delay_push;
-  wire [LANES*ENTRY_W-1:0] delay_head;
+  // turn. Every lane of every transform shares one memory word.
+  wire [PATHS*ENTRY_W-1:0] delay_push;
+  wire [PATHS*ENTRY_W-1:0] delay_head;
 
   bcpr_fft_delay #(
-      .WIDTH(LANES * ENTRY_W),
+      .WIDTH(PATHS * ENTRY_W),
       .DEPTH(HALF_BEATS)
   ) u_delay (
       .clk      (clk),
@@ -70,12 +72,13 @@ module bcpr_fft_dit_stage #(
   );
 
   // LANE DATAPATHS
-  genvar lane;
+  // Path t LANES + l is lane l of transform t.
+  genvar path;
   generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire signed [      W-1:0] in_re = s_data[2*W*lane+:W];
-      wire signed [      W-1:0] in_im = s_data[2*W*lane+W+:W];
-      wire        [ENTRY_W-1:0] head = delay_head[ENTRY_W*lane+:ENTRY_W];
+    for (path = 0; path < PATHS; path = path + 1) begin : g_path
+      wire signed [      W-1:0] in_re = s_data[2*W*path+:W];
+      wire signed [      W-1:0] in_im = s_data[2*W*path+W+:W];
+      wire        [ENTRY_W-1:0] head = delay_head[ENTRY_W*path+:ENTRY_W];
       wire signed [  SUM_W-1:0] first_re = head[0+:SUM_W];
       wire signed [  SUM_W-1:0] first_im = head[SUM_W+:SUM_W];
       wire signed [  SUM_W-1:0] in_re_ext = {in_re[W-1], in_re};
@@ -91,7 +94,7 @@ module bcpr_fft_dit_stage #(
       wire signed [  SUM_W-1:0] minus_re = rotate ? first_re + cross_re : first_re - cross_re;
       wire signed [  SUM_W-1:0] minus_im = first_im - cross_im;
 
-      assign delay_push[ENTRY_W*lane+:ENTRY_W] = second_half ? {minus_im, minus_re} :
+      assign delay_push[ENTRY_W*path+:ENTRY_W] = second_half ? {minus_im, minus_re} :
           {in_im_ext, in_re_ext};
       wire [ENTRY_W-1:0] op_next = second_half ? {plus_im, plus_re} : head;
 
@@ -129,7 +132,7 @@ module bcpr_fft_dit_stage #(
         out_im_reg <= out_im;
       end
 
-      assign m_data[2*W*lane+:2*W] = {out_im_reg, out_re_reg};
+      assign m_data[2*W*path+:2*W] = {out_im_reg, out_re_reg};
     end
   endgenerate
 

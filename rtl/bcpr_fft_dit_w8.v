@@ -2,16 +2,17 @@
 `include "bcpr_defines.vh"
 
 module bcpr_fft_dit_w8 #(
-    parameter integer LANES = 4,
-    parameter integer W     = `BCPR_IFFT_W,
-    parameter integer STAGE = 4
+    parameter integer LANES      = 4,
+    parameter integer W          = `BCPR_IFFT_W,
+    parameter integer STAGE      = 4,
+    parameter integer TRANSFORMS = 1              // transforms run in lockstep
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire                 s_valid,
-    input  wire [LANES*2*W-1:0] s_data,
-    output reg                  m_valid,
-    output wire [LANES*2*W-1:0] m_data
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            s_valid,
+    input  wire [TRANSFORMS*LANES*2*W-1:0] s_data,
+    output reg                             m_valid,
+    output wire [TRANSFORMS*LANES*2*W-1:0] m_data
 );
 
   localparam integer HALF_BEATS = (1 << STAGE) / LANES;
@@ -22,6 +23,7 @@ module bcpr_fft_dit_w8 #(
   // kept bits of a sum: everything from bit 14 up and a sticky bit
   localparam integer PART_W = HIGH_W + 1;
   localparam integer ENTRY_W = 2 * PART_W;
+  localparam integer PATHS = TRANSFORMS * LANES;
 
   // SEQUENCING
   // The control runs at the stage input and its decisions reach the
@@ -82,12 +84,13 @@ module bcpr_fft_dit_w8 #(
 
   // DELAY MEMORY
   // First operands wait here for their pair, then the partly rounded
-  // differences for their turn. The lanes share one memory word.
-  wire [LANES*ENTRY_W-1:0] delay_push;
-  wire [LANES*ENTRY_W-1:0] delay_head;
+  // differences for their turn. Every lane of every transform shares one
+  // memory word.
+  wire [PATHS*ENTRY_W-1:0] delay_push;
+  wire [PATHS*ENTRY_W-1:0] delay_head;
 
   bcpr_fft_delay #(
-      .WIDTH(LANES * ENTRY_W),
+      .WIDTH(PATHS * ENTRY_W),
       .DEPTH(HALF_BEATS)
   ) u_delay (
       .clk      (clk),
@@ -99,12 +102,13 @@ module bcpr_fft_dit_w8 #(
   );
 
   // LANE DATAPATHS
-  genvar lane;
+  // Path t LANES + l is lane l of transform t.
+  genvar path;
   genvar part;
   generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire signed [    W-1:0] in_re = s_data[2*W*lane+:W];
-      wire signed [    W-1:0] in_im = s_data[2*W*lane+W+:W];
+    for (path = 0; path < PATHS; path = path + 1) begin : g_path
+      wire signed [    W-1:0] in_re = s_data[2*W*path+:W];
+      wire signed [    W-1:0] in_im = s_data[2*W*path+W+:W];
       wire signed [PRE_W-1:0] in_re_ext = {in_re[W-1], in_re};
       wire signed [PRE_W-1:0] in_im_ext = {in_im[W-1], in_im};
       wire signed [PRE_W-1:0] sum = in_re_ext + in_im_ext;
@@ -149,7 +153,7 @@ module bcpr_fft_dit_w8 #(
         // butterfly on 2^14 a + t and 2^14 a - t, above bit 14
         // The low bits of 2^14 a are zero, so those of the sum are those of t
         // and the difference borrows exactly when they are not zero.
-        wire [PART_W-1:0] head = delay_head[ENTRY_W*lane+PART_W*part+:PART_W];
+        wire [PART_W-1:0] head = delay_head[ENTRY_W*path+PART_W*part+:PART_W];
         wire signed [HIGH_W-1:0] first = {{(HIGH_W - W) {head[W-1]}}, head[W-1:0]};
         wire signed [HIGH_W-1:0] t_high = {t_reg[T_W-1], t_reg[T_W-1:UNIT_SHIFT]};
         wire sticky = |t_reg[UNIT_SHIFT-1:0];
@@ -163,7 +167,7 @@ module bcpr_fft_dit_w8 #(
         wire [W-1:0] first_in = t_reg[UNIT_SHIFT+:W];
         wire [PART_W-1:0] first_ext = {{(PART_W - W) {first_in[W-1]}}, first_in};
 
-        assign delay_push[ENTRY_W*lane+PART_W*part+:PART_W] = bf_second ? minus_part : first_ext;
+        assign delay_push[ENTRY_W*path+PART_W*part+:PART_W] = bf_second ? minus_part : first_ext;
 
         // rounding and saturation
         reg  [PART_W-1:0] op_reg;
@@ -187,7 +191,7 @@ module bcpr_fft_dit_w8 #(
           out_reg <= result;
         end
 
-        assign m_data[2*W*lane+W*part+:W] = out_reg;
+        assign m_data[2*W*path+W*part+:W] = out_reg;
       end
     end
   endgenerate

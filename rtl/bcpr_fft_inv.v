@@ -2,28 +2,29 @@
 `include "bcpr_defines.vh"
 
 module bcpr_fft_inv #(
-    parameter integer LANES = 4,
-    parameter integer W     = `BCPR_IFFT_W
+    parameter integer LANES      = 4,
+    parameter integer W          = `BCPR_IFFT_W,
+    parameter integer TRANSFORMS = 1              // transforms run in lockstep
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire                 in_valid,
-    input  wire [LANES*2*W-1:0] in_data,
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            in_valid,
+    input  wire [TRANSFORMS*LANES*2*W-1:0] in_data,
     // Framing follows from the beat count. The shared core checker holds
     // in_last to it.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                 in_last,
+    input  wire                            in_last,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                 out_valid,
-    output wire [LANES*2*W-1:0] out_data,
-    output wire                 out_first,
-    output wire                 out_last
+    output wire                            out_valid,
+    output wire [TRANSFORMS*LANES*2*W-1:0] out_data,
+    output wire                            out_first,
+    output wire                            out_last
 );
 
   localparam integer STAGES = `BCPR_LOG2_NFFT;
   localparam integer LANE_STAGES = $clog2(LANES);
   localparam integer UNITS = STAGES + 3;  // with the twiddles before stages 2, 5 and 8
-  localparam integer BEAT_W = LANES * 2 * W;
+  localparam integer BEAT_W = TRANSFORMS * LANES * 2 * W;
   localparam integer BLOCK_BEAT_W = STAGES - LANE_STAGES;
 
   // UNIT CHAIN
@@ -45,9 +46,10 @@ module bcpr_fft_inv #(
 
       if (stage % 3 == 2) begin : g_twiddle
         bcpr_fft_inv_twiddle #(
-            .LANES(LANES),
-            .W    (W),
-            .GROUP(stage)
+            .LANES     (LANES),
+            .W         (W),
+            .GROUP     (stage),
+            .TRANSFORMS(TRANSFORMS)
         ) u_twiddle (
             .clk    (clk),
             .rst_n  (rst_n),
@@ -60,9 +62,10 @@ module bcpr_fft_inv #(
 
       if (stage < LANE_STAGES) begin : g_lanes
         bcpr_fft_dit_lanes #(
-            .LANES(LANES),
-            .W    (W),
-            .HALF (1 << stage)
+            .LANES     (LANES),
+            .W         (W),
+            .HALF      (1 << stage),
+            .TRANSFORMS(TRANSFORMS)
         ) u_stage (
             .clk    (clk),
             .rst_n  (rst_n),
@@ -73,9 +76,10 @@ module bcpr_fft_inv #(
         );
       end else if (ROLE == 2 && stage > 1) begin : g_w8
         bcpr_fft_dit_w8 #(
-            .LANES(LANES),
-            .W    (W),
-            .STAGE(stage)
+            .LANES     (LANES),
+            .W         (W),
+            .STAGE     (stage),
+            .TRANSFORMS(TRANSFORMS)
         ) u_stage (
             .clk    (clk),
             .rst_n  (rst_n),
@@ -86,10 +90,11 @@ module bcpr_fft_inv #(
         );
       end else begin : g_sdf
         bcpr_fft_dit_stage #(
-            .LANES (LANES),
-            .W     (W),
-            .STAGE (stage),
-            .ROTATE(ROTATE)
+            .LANES     (LANES),
+            .W         (W),
+            .STAGE     (stage),
+            .ROTATE    (ROTATE),
+            .TRANSFORMS(TRANSFORMS)
         ) u_stage (
             .clk    (clk),
             .rst_n  (rst_n),

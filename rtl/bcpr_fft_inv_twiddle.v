@@ -2,16 +2,17 @@
 `include "bcpr_defines.vh"
 
 module bcpr_fft_inv_twiddle #(
-    parameter integer LANES = 4,
-    parameter integer W     = `BCPR_IFFT_W,
-    parameter integer GROUP = 2              // first stage of the group that follows
+    parameter integer LANES      = 4,
+    parameter integer W          = `BCPR_IFFT_W,
+    parameter integer GROUP      = 2,             // first stage of the group that follows
+    parameter integer TRANSFORMS = 1              // transforms run in lockstep
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire                 s_valid,
-    input  wire [LANES*2*W-1:0] s_data,
-    output reg                  m_valid,
-    output wire [LANES*2*W-1:0] m_data
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            s_valid,
+    input  wire [TRANSFORMS*LANES*2*W-1:0] s_data,
+    output reg                             m_valid,
+    output wire [TRANSFORMS*LANES*2*W-1:0] m_data
 );
 
   localparam integer LANE_BITS = $clog2(LANES);
@@ -65,6 +66,7 @@ module bcpr_fft_inv_twiddle #(
 
   // LANE DATAPATHS
   genvar lane;
+  genvar transform;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       // ROM ADDRESS
@@ -85,7 +87,7 @@ module bcpr_fft_inv_twiddle #(
         end
       end
 
-      // TWIDDLE AND OPERANDS
+      // TWIDDLE
       wire signed [TW_W-1:0] tw_re;
       // The three-multiplication product reads only the real part and the sums.
       /* verilator lint_off UNUSEDSIGNAL */
@@ -93,8 +95,6 @@ module bcpr_fft_inv_twiddle #(
       /* verilator lint_on UNUSEDSIGNAL */
       wire signed [TW_W-1:0] tw_sum;
       wire signed [TW_W-1:0] tw_dif;
-      reg signed  [   W-1:0] x_re_reg;
-      reg signed  [   W-1:0] x_im_reg;
 
       bcpr_twiddle_rom u_rom (
           .clk (clk),
@@ -105,61 +105,68 @@ module bcpr_fft_inv_twiddle #(
           .wd  (tw_dif)
       );
 
-      always @(posedge clk) begin
-        x_re_reg <= s_data[2*W*lane+:W];
-        x_im_reg <= s_data[2*W*lane+W+:W];
+      // One ROM serves this lane of every transform.
+      for (transform = 0; transform < TRANSFORMS; transform = transform + 1) begin : g_transform
+        localparam integer PATH = transform * LANES + lane;
+        reg signed [W-1:0] x_re_reg;
+        reg signed [W-1:0] x_im_reg;
+
+        always @(posedge clk) begin
+          x_re_reg <= s_data[2*W*PATH+:W];
+          x_im_reg <= s_data[2*W*PATH+W+:W];
+        end
+
+        // PRODUCT
+        wire signed [PROD_W-1:0] prod_re;
+        wire signed [PROD_W-1:0] prod_im;
+
+        bcpr_cmul3 #(
+            .A_W   (W),
+            .B_W   (TW_W),
+            .IN_REG(0),
+            .P_W   (PROD_W)
+        ) u_cmul (
+            .clk  (clk),
+            .a_re (x_re_reg),
+            .a_im (x_im_reg),
+            .b_re (tw_re),
+            .b_sum({tw_sum[TW_W-1], tw_sum}),
+            .b_dif({tw_dif[TW_W-1], tw_dif}),
+            .p_re (prod_re),
+            .p_im (prod_im)
+        );
+
+        // ROUNDING BY 2^14 AND SATURATION
+        wire [W-1:0] out_re;
+        wire [W-1:0] out_im;
+        reg  [W-1:0] out_re_reg;
+        reg  [W-1:0] out_im_reg;
+
+        bcpr_fft_round #(
+            .IN_W (PROD_W),
+            .SHIFT(UNIT_SHIFT),
+            .OUT_W(W)
+        ) u_round_re (
+            .value (prod_re),
+            .result(out_re)
+        );
+
+        bcpr_fft_round #(
+            .IN_W (PROD_W),
+            .SHIFT(UNIT_SHIFT),
+            .OUT_W(W)
+        ) u_round_im (
+            .value (prod_im),
+            .result(out_im)
+        );
+
+        always @(posedge clk) begin
+          out_re_reg <= out_re;
+          out_im_reg <= out_im;
+        end
+
+        assign m_data[2*W*PATH+:2*W] = {out_im_reg, out_re_reg};
       end
-
-      // PRODUCT
-      wire signed [PROD_W-1:0] prod_re;
-      wire signed [PROD_W-1:0] prod_im;
-
-      bcpr_cmul3 #(
-          .A_W   (W),
-          .B_W   (TW_W),
-          .IN_REG(0),
-          .P_W   (PROD_W)
-      ) u_cmul (
-          .clk  (clk),
-          .a_re (x_re_reg),
-          .a_im (x_im_reg),
-          .b_re (tw_re),
-          .b_sum({tw_sum[TW_W-1], tw_sum}),
-          .b_dif({tw_dif[TW_W-1], tw_dif}),
-          .p_re (prod_re),
-          .p_im (prod_im)
-      );
-
-      // ROUNDING BY 2^14 AND SATURATION
-      wire [W-1:0] out_re;
-      wire [W-1:0] out_im;
-      reg  [W-1:0] out_re_reg;
-      reg  [W-1:0] out_im_reg;
-
-      bcpr_fft_round #(
-          .IN_W (PROD_W),
-          .SHIFT(UNIT_SHIFT),
-          .OUT_W(W)
-      ) u_round_re (
-          .value (prod_re),
-          .result(out_re)
-      );
-
-      bcpr_fft_round #(
-          .IN_W (PROD_W),
-          .SHIFT(UNIT_SHIFT),
-          .OUT_W(W)
-      ) u_round_im (
-          .value (prod_im),
-          .result(out_im)
-      );
-
-      always @(posedge clk) begin
-        out_re_reg <= out_re;
-        out_im_reg <= out_im;
-      end
-
-      assign m_data[2*W*lane+:2*W] = {out_im_reg, out_re_reg};
     end
   endgenerate
 

@@ -45,26 +45,21 @@ module bcpr_theta #(
   localparam integer TW_W = `BCPR_TW_W;
   localparam integer IN_SAMPLE_W = `BCPR_IN_SAMPLE_W;
   localparam integer OUT_SAMPLE_W = `BCPR_OUT_SAMPLE_W;
-  localparam integer THETA_COUNT_W = $clog2(2 * `BCPR_NFFT / LANES + 1);
 
   // CONTROL
-  wire                   ifft_in_valid;
-  wire                   ifft_in_last;
-  reg  [SPEC_BEAT_W-1:0] ifft_in_data0_reg;
-  reg  [SPEC_BEAT_W-1:0] ifft_in_data1_reg;
-  wire                   ifft_out_valid0;
-  wire                   ifft_out_first0;
-  wire [SPEC_BEAT_W-1:0] ifft_out_data0;
-  wire [SPEC_BEAT_W-1:0] ifft_out_data1;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire                   ifft_out_last0;
-  wire                   ifft_out_valid1;
-  wire                   ifft_out_first1;
-  wire                   ifft_out_last1;
+  wire                     ifft_in_valid;
+  wire                     ifft_in_last;
+  reg  [2*SPEC_BEAT_W-1:0] ifft_in_data_reg;
+  wire                     ifft_out_valid;
+  wire                     ifft_out_first;
+  wire [2*SPEC_BEAT_W-1:0] ifft_out_data;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                     ifft_out_last;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                   theta_keep;
-  wire                   theta_pop;
-  wire                   rotate_enable;
+  wire                     theta_keep;
+  wire                     theta_pop;
+  wire                     rotate_enable;
 
   bcpr_theta_ctrl #(
       .LANES(LANES)
@@ -79,8 +74,8 @@ module bcpr_theta #(
       .spec_release  (spec_release),
       .ifft_in_valid (ifft_in_valid),
       .ifft_in_last  (ifft_in_last),
-      .ifft_out_valid(ifft_out_valid0),
-      .ifft_out_first(ifft_out_first0),
+      .ifft_out_valid(ifft_out_valid),
+      .ifft_out_first(ifft_out_first),
       .theta_keep    (theta_keep),
       .theta_pop     (theta_pop),
       .rotate_enable (rotate_enable),
@@ -100,62 +95,41 @@ module bcpr_theta #(
   );
 
   // INVERSE FFTS
+  // Both transforms run in lockstep in one core, which shares their control,
+  // delay memories and twiddle ROMs.
   always @(posedge clk) begin
-    ifft_in_data0_reg <= spec_rd_data0;
-    ifft_in_data1_reg <= spec_rd_data1;
+    ifft_in_data_reg <= {spec_rd_data1, spec_rd_data0};
   end
 
   bcpr_fft_inv #(
-      .LANES(LANES),
-      .W    (`BCPR_IFFT_W)
-  ) u_ifft0 (
+      .LANES     (LANES),
+      .W         (`BCPR_IFFT_W),
+      .TRANSFORMS(2)
+  ) u_ifft (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (ifft_in_valid),
-      .in_data  (ifft_in_data0_reg),
+      .in_data  (ifft_in_data_reg),
       .in_last  (ifft_in_last),
-      .out_valid(ifft_out_valid0),
-      .out_data (ifft_out_data0),
-      .out_first(ifft_out_first0),
-      .out_last (ifft_out_last0)
-  );
-
-  bcpr_fft_inv #(
-      .LANES(LANES),
-      .W    (`BCPR_IFFT_W)
-  ) u_ifft1 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ifft_in_valid),
-      .in_data  (ifft_in_data1_reg),
-      .in_last  (ifft_in_last),
-      .out_valid(ifft_out_valid1),
-      .out_data (ifft_out_data1),
-      .out_first(ifft_out_first1),
-      .out_last (ifft_out_last1)
+      .out_valid(ifft_out_valid),
+      .out_data (ifft_out_data),
+      .out_first(ifft_out_first),
+      .out_last (ifft_out_last)
   );
 
   // THETA FIFO
-  wire [ THETA_BEAT_W-1:0] theta_data;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire                     theta_valid;
-  wire [THETA_COUNT_W-1:0] theta_count;
-  wire                     theta_full;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [THETA_BEAT_W-1:0] theta_data;
 
   bcpr_theta_fifo #(
       .LANES(LANES)
   ) u_theta_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_keep  (theta_keep),
-      .in_data0 (ifft_out_data0),
-      .in_data1 (ifft_out_data1),
-      .pop      (theta_pop),
-      .out_valid(theta_valid),
-      .out_data (theta_data),
-      .count    (theta_count),
-      .full     (theta_full)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_keep (theta_keep),
+      .in_data0(ifft_out_data[0+:SPEC_BEAT_W]),
+      .in_data1(ifft_out_data[SPEC_BEAT_W+:SPEC_BEAT_W]),
+      .pop     (theta_pop),
+      .out_data(theta_data)
   );
 
   // SINE AND COSINE

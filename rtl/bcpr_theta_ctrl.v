@@ -79,7 +79,8 @@ module bcpr_theta_ctrl #(
 
   // Samples m to e cover beats m / LANES to floor(e / LANES), and m is a
   // multiple of LANES.
-  /* verilator lint_off UNUSEDSIGNAL */  // lane bits drop out of beat numbers
+  // lane bits drop out of beat numbers
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [`BCPR_LOG2_NFFT-1:0] desc_last = spec_desc_reg[`BCPR_D_LAST];
   wire [`BCPR_LOG2_NFFT-1:0] desc_first = spec_desc_reg[`BCPR_D_FIRST];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -243,7 +244,8 @@ module bcpr_theta_ctrl #(
   reg y_recent_reg;
   reg [`BCPR_DESC_W-1:0] active_desc_reg;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // W and m are multiples of LANES
+  // W and m are multiples of LANES
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [`BCPR_LOG2_NFFT-1:0] head_length = s2_head_desc_reg[`BCPR_D_LEN];
   wire [`BCPR_LOG2_NFFT-1:0] head_first = s2_head_desc_reg[`BCPR_D_FIRST];
   /* verilator lint_on UNUSEDSIGNAL */

@@ -4,18 +4,16 @@
 module bcpr_theta_fifo #(
     parameter integer LANES = 4
 ) (
-    input  wire                                    clk,
-    input  wire                                    rst_n,
-    input  wire                                    in_keep,
-    /* verilator lint_off UNUSEDSIGNAL */  // theta keeps a modulo 2^13
-    input  wire [        LANES*2*`BCPR_IFFT_W-1:0] in_data0,
-    input  wire [        LANES*2*`BCPR_IFFT_W-1:0] in_data1,
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             in_keep,
+    // theta keeps a modulo 2^13
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ LANES*2*`BCPR_IFFT_W-1:0] in_data0,
+    input  wire [ LANES*2*`BCPR_IFFT_W-1:0] in_data1,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                                    pop,
-    output wire                                    out_valid,
-    output wire [       LANES*4*`BCPR_THETA_W-1:0] out_data,
-    output wire [$clog2(2*`BCPR_NFFT/LANES+1)-1:0] count,
-    output wire                                    full
+    input  wire                             pop,
+    output wire [LANES*4*`BCPR_THETA_W-1:0] out_data
 );
 
   localparam integer DEPTH = 2 * `BCPR_NFFT / LANES;
@@ -59,6 +57,14 @@ module bcpr_theta_fifo #(
   end
 
   // STORAGE
+  // The controller reserves room before an inverse FFT starts, so these
+  // flags are read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                       out_valid;
+  wire [$clog2(DEPTH+1)-1:0] count;
+  wire                       full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   bcpr_fifo_pr #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)

@@ -12,12 +12,9 @@ module bcpr_theta_checker #(
     input logic                                     spec_release,
     input logic                                     ifft_in_valid,
     input logic                                     ifft_in_last,
-    input logic                                     ifft_out_valid0,
-    input logic                                     ifft_out_first0,
-    input logic                                     ifft_out_last0,
-    input logic                                     ifft_out_valid1,
-    input logic                                     ifft_out_first1,
-    input logic                                     ifft_out_last1,
+    input logic                                     ifft_out_valid,
+    input logic                                     ifft_out_first,
+    input logic                                     ifft_out_last,
     input logic                                     theta_push,
     input logic                                     theta_pop,
     input logic                                     theta_valid,
@@ -79,12 +76,8 @@ module bcpr_theta_checker #(
   assert property (ifft_in_last |-> ifft_in_valid);
 
   // INVERSE FFTS
-  a_ifft_lockstep :
-  assert property (ifft_out_valid0 == ifft_out_valid1 && ifft_out_first0 == ifft_out_first1 &&
-      ifft_out_last0 == ifft_out_last1)
-  else $error("inverse FFT outputs out of step");
   a_ifft_block_run :
-  assert property (ifft_out_valid0 && !ifft_out_last0 |=> ifft_out_valid0 && !ifft_out_first0)
+  assert property (ifft_out_valid && !ifft_out_last |=> ifft_out_valid && !ifft_out_first)
   else $error("inverse FFT block with a gap");
 
   // THETA FIFO
@@ -113,6 +106,15 @@ module bcpr_theta_checker #(
   else $error("stage-2 start against the start rule");
   a_start_beats :
   assert property (s2_start |-> s2_beats != '0);
+
+  // In the first cycle after reset no segment is eligible, so the reset value
+  // of the recent-y flag, which only gates that cycle's start, has no effect.
+  logic reset_seen;
+  always @(posedge clk) reset_seen <= !rst_n;
+
+  a_nothing_eligible_after_reset :
+  assert property (reset_seen |-> started_ptr == s2_ptr)
+  else $error("a segment eligible for stage 2 in the first cycle after reset");
 
   // STORE READ
   a_store_read_run :
@@ -171,40 +173,37 @@ endmodule
 bind bcpr_theta bcpr_theta_checker #(
     .LANES(LANES)
 ) u_theta_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .spec_done      (spec_done),
-    .spec_rd_en     (spec_rd_en),
-    .spec_rd_addr   (spec_rd_addr),
-    .spec_release   (spec_release),
-    .ifft_in_valid  (ifft_in_valid),
-    .ifft_in_last   (ifft_in_last),
-    .ifft_out_valid0(ifft_out_valid0),
-    .ifft_out_first0(ifft_out_first0),
-    .ifft_out_last0 (ifft_out_last0),
-    .ifft_out_valid1(ifft_out_valid1),
-    .ifft_out_first1(ifft_out_first1),
-    .ifft_out_last1 (ifft_out_last1),
-    .theta_push     (u_theta_fifo.push_reg),
-    .theta_pop      (theta_pop),
-    .theta_valid    (theta_valid),
-    .theta_full     (theta_full),
-    .write_ptr      (u_ctrl.write_ptr_reg),
-    .ifft_ptr       (u_ctrl.ifft_ptr_reg),
-    .out_ptr        (u_ctrl.out_ptr_reg),
-    .started_ptr    (u_ctrl.started_ptr_reg),
-    .s2_ptr         (u_ctrl.s2_ptr_reg),
-    .free_beats     (u_ctrl.free_reg),
-    .store_rd_en    (store_rd_en),
-    .store_rd_addr  (store_rd_addr),
-    .store_release  (store_release),
-    .out_credit     (out_credit),
-    .s2_start       (s2_start),
-    .s2_beats       (s2_beats),
-    .s2_idle        (s2_idle),
-    .y_valid        (y_valid),
-    .y_first        (y_first),
-    .y_last         (y_last),
-    .y_index        (y_index),
-    .y_desc         (y_desc)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .spec_done     (spec_done),
+    .spec_rd_en    (spec_rd_en),
+    .spec_rd_addr  (spec_rd_addr),
+    .spec_release  (spec_release),
+    .ifft_in_valid (ifft_in_valid),
+    .ifft_in_last  (ifft_in_last),
+    .ifft_out_valid(ifft_out_valid),
+    .ifft_out_first(ifft_out_first),
+    .ifft_out_last (ifft_out_last),
+    .theta_push    (u_theta_fifo.push_reg),
+    .theta_pop     (theta_pop),
+    .theta_valid   (u_theta_fifo.out_valid),
+    .theta_full    (u_theta_fifo.full),
+    .write_ptr     (u_ctrl.write_ptr_reg),
+    .ifft_ptr      (u_ctrl.ifft_ptr_reg),
+    .out_ptr       (u_ctrl.out_ptr_reg),
+    .started_ptr   (u_ctrl.started_ptr_reg),
+    .s2_ptr        (u_ctrl.s2_ptr_reg),
+    .free_beats    (u_ctrl.free_reg),
+    .store_rd_en   (store_rd_en),
+    .store_rd_addr (store_rd_addr),
+    .store_release (store_release),
+    .out_credit    (out_credit),
+    .s2_start      (s2_start),
+    .s2_beats      (s2_beats),
+    .s2_idle       (s2_idle),
+    .y_valid       (y_valid),
+    .y_first       (y_first),
+    .y_last        (y_last),
+    .y_index       (y_index),
+    .y_desc        (y_desc)
 );

@@ -8,9 +8,10 @@ seeds=${SEEDS:-"1 2"}
 status=0
 
 ifft_sources=(
-  rtl/bcpr_ram_sp.v rtl/bcpr_fifo_pr.v rtl/bcpr_twiddle_rom.v rtl/bcpr_cmul.v
-  rtl/bcpr_fft_round.v rtl/bcpr_fft_delay.v rtl/bcpr_fft_sdf_ctrl.v
-  rtl/bcpr_fft_beat_stage.v rtl/bcpr_fft_dit_stage.v rtl/bcpr_fft_inv.v
+  rtl/bcpr_ram_sp.v rtl/bcpr_fifo_pr.v rtl/bcpr_twiddle_rom.v rtl/bcpr_cmul3.v
+  rtl/bcpr_fft_round.v rtl/bcpr_fft_delay.v rtl/bcpr_fft_dit_ctrl.v
+  rtl/bcpr_fft_dit_lanes.v rtl/bcpr_fft_dit_stage.v rtl/bcpr_fft_dit_w8.v
+  rtl/bcpr_fft_inv_twiddle.v rtl/bcpr_fft_inv.v
 )
 theta_sources=(
   rtl/bcpr_sine_rom.v rtl/bcpr_theta_sincos.v rtl/bcpr_theta_rot.v
@@ -52,7 +53,7 @@ for lanes in 1 4; do
     tools/sim --seed "$seed" --random-init "$seed" --top tb_theta -I rtl \
       -D TB_LANES="$lanes" -D TB_SEGMENTS="$segments" \
       "${ifft_sources[@]}" "${theta_sources[@]}" \
-      dv/bind/bcpr_theta_checker.sv dv/bind/bcpr_fifo_pr_checker.sv \
+      dv/bind/bcpr_theta_checker.sv dv/bind/bcpr_fifo_pr_checker.sv dv/bind/bcpr_fft_inv_checker.sv \
       dv/unit/theta/tb_theta.sv +vectors="$vectors" $slow >"$log" 2>&1 || rc=$?
     report "bcpr_theta LANES $lanes seed $seed" "$log" "$rc"
   done

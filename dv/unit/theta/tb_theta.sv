@@ -363,7 +363,7 @@ module tb_theta;
     join_any
     repeat (20) @(posedge clk);
     check(u_dut.u_ctrl.free_reg == 2 * BEATS, "theta FIFO space not returned");
-    check(!u_dut.theta_valid, "theta FIFO not empty at the end");
+    check(!u_dut.u_theta_fifo.out_valid, "theta FIFO not empty at the end");
     check(released_spec == SEGMENTS, "spec_release count");
     $display(
         "latency: spec_done to first theta push %0d cycles, s2_start to first y beat %0d cycles",

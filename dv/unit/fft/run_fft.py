@@ -18,8 +18,10 @@ SOURCES = [
     "bcpr_fft_fwd.v", "bcpr_fft_inv.v", "bcpr_fft_dif_stage.v", "bcpr_fft_dit_stage.v",
     "bcpr_fft_beat_stage.v", "bcpr_fft_sdf_ctrl.v", "bcpr_fft_delay.v", "bcpr_fft_round.v",
     "bcpr_cmul.v", "bcpr_twiddle_rom.v", "bcpr_fifo_pr.v", "bcpr_ram_sp.v",
+    "bcpr_fft_inv_twiddle.v", "bcpr_fft_dit_lanes.v", "bcpr_fft_dit_w8.v", "bcpr_fft_dit_ctrl.v",
+    "bcpr_cmul3.v",
 ]
-LATENCY = {(0, 1): 2091, (0, 4): 551, (1, 1): 2102, (1, 4): 560}
+LATENCY = {(0, 1): 2091, (0, 4): 551, (1, 1): 2090, (1, 4): 554}
 POINTS = model.POINTS
 
 

@@ -238,8 +238,8 @@ Latency
 
 The figures below are the unit latencies at LANES 4 as the unit testbenches
 measure them. The forward FFT cores take 551 cycles from a block's last beat
-to its last bin, and the inverse cores 560 cycles from their last input to
-their last output.
+to its last bin, and the inverse core 554 cycles from its last input to
+its last output.
 
 .. list-table::
    :header-rows: 1
@@ -251,7 +251,7 @@ their last output.
    * - last bin to spectrum slot complete (bcpr_fd_mimo)
      - at most 153
    * - slot complete to first theta written (bcpr_theta)
-     - 569
+     - 563
    * - stage-2 start to first y beat (bcpr_theta)
      - 9
    * - y to w (bcpr_pilot), by P and N_d
@@ -262,6 +262,83 @@ their last output.
 The stage-2 start also waits for the y delay of the window's first pilots, so
 the first output beat follows the last input beat by about 1,340 to 1,400
 cycles in the top-level tests, against the 1,600-cycle limit.
+
+Inverse FFT cores
+-----------------
+
+bcpr_theta runs its two inverse FFTs as two transforms of one core
+(``bcpr_fft_inv`` with ``TRANSFORMS`` 2). They always move in lockstep, so
+they share the stage control, one delay memory word per stage and the
+twiddle ROMs, and each keeps its own butterflies and multipliers. Points
+enter in bit-reversed order and leave in natural order.
+
+The core is a chain of radix-2 decimation-in-time butterflies with single
+delay feedback. Stages 0 and 1 come first, and three radix-2^3 groups follow
+at stages 2, 5 and 8, each behind a general twiddle. At LANES 4 the
+half-spans 1 and 2 pair lanes within a beat (``bcpr_fft_dit_lanes``), and the
+lanes run the half-spans 4 to 1,024 in lockstep. At LANES 1 all eleven stages
+use delay feedback.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Stages
+     - Factor of the second operand
+     - Cycles
+     - Real multipliers per lane and transform
+   * - ``bcpr_fft_dit_lanes`` (LANES 4)
+     - 0, 1
+     - 1, and j on the odd operands of stage 1
+     - 2
+     - 0
+   * - ``bcpr_fft_dit_stage``
+     - 0 and 1 at LANES 1, 2, 3, 5, 6, 8, 9
+     - 1, and j on the upper half of each second half of stages 1, 3, 6 and 9
+     - 2
+     - 0
+   * - ``bcpr_fft_dit_w8``
+     - 4, 7, 10
+     - 1, (K, K), j or (-K, K) by m
+     - 4
+     - 0
+   * - ``bcpr_fft_inv_twiddle``
+     - before 2, 5, 8
+     - E(q) on every point
+     - 5
+     - 3
+
+A j is folded into the butterfly. The stage forms a_re - c_im and
+a_im + c_re for the sum and the reverse for the difference, so the most
+negative code is never negated on its own and the 25-bit results are exact.
+
+The W8 stage forms c_re + c_im and c_re - c_im in a pre-add stage. The next
+stage multiplies them by K = 11,585 as six shifted terms in one carry-save
+tree and carry-propagate add, or by 2^14 for m = 0 and 2. For m = 2 and 3 the
+butterfly subtracts the real part of t instead of adding it, which stands in
+for its negation. The low 14 bits of 2^14 a are zero, so the butterfly adds
+only the bits from 14 up, and the low bits of t give the sticky bit and the
+borrow of the difference. A delay memory entry holds 27 bits per part, the
+first operand or a difference cut to those bits and the sticky bit, and one
+rounding unit per part serves the sums and the drained differences.
+
+Each lane of the twiddle unit reads its own ``bcpr_twiddle_rom``. The index
+q = n4 (m1 + 2 m2 + 4 m3) 2,048 / L is kept in an accumulator that restarts
+at every run of 2^G points, so no address product is formed. The ROM is read
+at -q, because E(q) = W(-q) holds exactly for the rounded table, and its
+real part and sums go straight into ``bcpr_cmul3``. The product is rounded by
+2^14 and saturated in the stage after the post-add.
+
+``bcpr_fft_dit_ctrl`` counts the beats of a group. A second operand takes its
+first operand from the delay memory, its sum leaves at once and its
+difference waits. The differences leave one per cycle from the cycle after
+the group's last second operand, whatever the input does, so a block's last
+point leaves 554 cycles after its last input at LANES 4 (the 511 beats of
+the half-spans and 43 pipeline cycles) and 2,090 cycles at LANES 1.
+
+At LANES 4 each transform has 36 real multipliers (4 lanes, 3 twiddles, 3
+per product) and the two transforms 72, with no other product of two
+signals.
 
 Pipelining
 ----------

@@ -10,8 +10,7 @@ module bcpr_fft_inv #(
     input  wire                            rst_n,
     input  wire                            in_valid,
     input  wire [TRANSFORMS*LANES*2*W-1:0] in_data,
-    // Framing follows from the beat count. The shared core checker holds
-    // in_last to it.
+    // read by the shared core checker only, framing follows the beat count
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                            in_last,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -57,8 +57,7 @@ module bcpr_theta_fifo #(
   end
 
   // STORAGE
-  // The controller reserves room before an inverse FFT starts, so these
-  // flags are read by the bound checker only.
+  // read by the bound checker only, room is reserved before each transform
   /* verilator lint_off UNUSEDSIGNAL */
   wire                       out_valid;
   wire [$clog2(DEPTH+1)-1:0] count;

@@ -199,6 +199,10 @@ def run_case(lanes, transforms, gap, block_gap, seed, blocks, workdir, directed)
 
 
 COVER = re.compile(r"^cover (\S+) (\S+) hits (\d+)$", re.M)
+# four j stages with four quadrants and the most negative code, three W8
+# stages with three factors in four quadrants and the most negative code
+# under j, and two tie points for each of the eleven stages and three twiddles
+COVER_POINTS = 4 * 5 + 3 * (3 * 4 + 1) + 2 * (11 + 3)
 
 
 def parse_cover(text):
@@ -236,9 +240,10 @@ def main():
     for lanes in lanes_list:
         points = cover[lanes]
         missed = sorted("%s %s" % key for key, count in points.items() if count == 0)
-        if not points or missed:
+        if len(points) != COVER_POINTS or missed:
             failed += 1
-            print("FAIL cover LANES %d: %d points, %d missed" % (lanes, len(points), len(missed)))
+            print("FAIL cover LANES %d: %d points of %d, %d missed"
+                  % (lanes, len(points), COVER_POINTS, len(missed)))
             for line in missed:
                 print("  missed " + line)
         else:

@@ -39,10 +39,11 @@ rtl/bcpr_theta_rot.v
 rtl/bcpr_theta_sincos.v
 rtl/bcpr_twiddle_rom.v
 rtl/bcpr_wiener.v
+rtl/bcpr_wiener_add.v
 rtl/bcpr_wiener_csa.v
 rtl/bcpr_wiener_dtable.v
+rtl/bcpr_wiener_dtable_ram.v
 rtl/bcpr_wiener_mac.v
-rtl/bcpr_wiener_mult.v
 rtl/bcpr_wiener_norm.v
 rtl/bcpr_wiener_rotate.v
 rtl/bcpr_window_check.v

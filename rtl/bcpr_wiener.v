@@ -23,7 +23,10 @@ module bcpr_wiener #(
     input  wire        d_req,
     input  wire        d_we,
     input  wire [13:0] d_addr,
+    // The upper half of a D word is ignored, as the table banks specify.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [31:0] d_wdata,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire        d_ack,
     output wire [31:0] d_rdata,
 
@@ -52,11 +55,11 @@ module bcpr_wiener #(
 
   // PIPELINE
   // Stage 1 input registers, 3 multiplier inputs, 10 Wiener estimate,
-  // 27 unit vector, 33 output.
+  // 20 unit vector, 24 output.
   localparam integer VHAT_STAGE = 10;
-  localparam integer UNIT_STAGE = 27;
-  localparam integer LATENCY = 33;
-  localparam integer LINE_DELAY = UNIT_STAGE;  // odd, from the input
+  localparam integer UNIT_STAGE = 20;
+  localparam integer LATENCY = 24;
+  localparam integer LINE_DELAY = UNIT_STAGE - 1;  // odd, from the input
   localparam integer LINE_DEPTH = 32;
   localparam integer LINE_W = DESC_W + 2 * LANES + BEAT_W;
 
@@ -104,24 +107,54 @@ module bcpr_wiener #(
   // D TABLE
   wire [LANES*ROW_TAPS*TAP_W-1:0] taps;
 
-  bcpr_wiener_dtable #(
-      .LANES(LANES)
-  ) u_dtable (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .rd_en   (valid_reg[1]),
-      .rd_next (w_valid),
-      .rd_bank (bank_reg),
-      .rd_rows (row_reg),
-      .rd_taps (taps),
-      .tbl_bank(tbl_bank),
-      .d_req   (d_req),
-      .d_we    (d_we),
-      .d_addr  (d_addr),
-      .d_wdata (d_wdata),
-      .d_ack   (d_ack),
-      .d_rdata (d_rdata)
-  );
+  generate
+    if (LANES == 1) begin : g_table_ram
+      bcpr_wiener_dtable_ram u_dtable (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .rd_en   (valid_reg[1]),
+          .rd_next (w_valid),
+          .rd_bank (bank_reg),
+          .rd_row  (row_reg),
+          .rd_taps (taps),
+          .tbl_bank(tbl_bank),
+          .d_req   (d_req),
+          .d_we    (d_we),
+          .d_addr  (d_addr),
+          .d_wdata (d_wdata[TAP_W-1:0]),
+          .d_ack   (d_ack),
+          .d_rdata (d_rdata)
+      );
+    end else begin : g_table_flop
+      // One rotation of the row classes per segment
+      reg [4:0] phase_reg;
+
+      always @(posedge clk) begin
+        if (w_valid && w_first) begin
+          phase_reg <= w_desc[`BCPR_D_PHASE];
+        end
+      end
+
+      bcpr_wiener_dtable #(
+          .LANES(LANES)
+      ) u_dtable (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .rd_en   (valid_reg[1]),
+          .rd_bank (bank_reg),
+          .rd_rows (row_reg),
+          .rd_phase(phase_reg),
+          .rd_taps (taps),
+          .tbl_bank(tbl_bank),
+          .d_req   (d_req),
+          .d_we    (d_we),
+          .d_addr  (d_addr),
+          .d_wdata (d_wdata[TAP_W-1:0]),
+          .d_ack   (d_ack),
+          .d_rdata (d_rdata)
+      );
+    end
+  endgenerate
 
   // ESTIMATES TO THE MULTIPLIER INPUTS
   reg [LANES*LANE_EST_W-1:0] est_s1_reg;
@@ -148,6 +181,13 @@ module bcpr_wiener #(
       .out_data(line_out)
   );
 
+  // Y AT THE UNIT VECTOR STAGE
+  reg [BEAT_W-1:0] y_reg;
+
+  always @(posedge clk) begin
+    y_reg <= line_out[BEAT_W-1:0];
+  end
+
   // LANES
   wire [LANES*COMPONENTS*VHAT_C_W-1:0] vhat;
   wire [                   BEAT_W-1:0] z_beat;
@@ -167,7 +207,9 @@ module bcpr_wiener #(
     for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin : g_lane
       for (comp_index = 0; comp_index < COMPONENTS; comp_index = comp_index + 1) begin : g_comp
         localparam integer INDEX = COMPONENTS * lane_index + comp_index;
-        wire [31:0] u;
+        wire signed [15:0] u_real;
+        wire signed [16:0] u_sum;
+        wire signed [16:0] u_dif;
 
         bcpr_wiener_mac u_mac (
             .clk      (clk),
@@ -177,17 +219,21 @@ module bcpr_wiener #(
         );
 
         bcpr_wiener_norm u_norm (
-            .clk (clk),
-            .vhat(vhat[VHAT_C_W*INDEX+:VHAT_C_W]),
-            .unit(unit[INDEX]),
-            .u   (u)
+            .clk   (clk),
+            .vhat  (vhat[VHAT_C_W*INDEX+:VHAT_C_W]),
+            .unit  (unit[INDEX]),
+            .u_real(u_real),
+            .u_sum (u_sum),
+            .u_dif (u_dif)
         );
 
         bcpr_wiener_rotate u_rotate (
-            .clk(clk),
-            .y  (line_out[SAMPLE_W*INDEX+:SAMPLE_W]),
-            .u  (u),
-            .z  (z_beat[SAMPLE_W*INDEX+:SAMPLE_W])
+            .clk   (clk),
+            .y     (y_reg[SAMPLE_W*INDEX+:SAMPLE_W]),
+            .u_real(u_real),
+            .u_sum (u_sum),
+            .u_dif (u_dif),
+            .z     (z_beat[SAMPLE_W*INDEX+:SAMPLE_W])
         );
       end
     end
@@ -221,12 +267,12 @@ module bcpr_wiener #(
   assign evt_est_zero = est_zero_reg;
 
   // FLAGS AND DESCRIPTOR TO THE OUTPUT
-  reg [DESC_W+2*LANES-1:0] side_reg   [UNIT_STAGE+1:LATENCY];
+  reg [DESC_W+2*LANES-1:0] side_reg   [UNIT_STAGE:LATENCY];
   reg [        DESC_W-1:0] z_desc_reg;
 
   always @(posedge clk) begin
-    side_reg[UNIT_STAGE+1] <= line_out[LINE_W-1:BEAT_W];
-    for (stage = UNIT_STAGE + 2; stage <= LATENCY; stage = stage + 1) begin
+    side_reg[UNIT_STAGE] <= line_out[LINE_W-1:BEAT_W];
+    for (stage = UNIT_STAGE + 1; stage <= LATENCY; stage = stage + 1) begin
       side_reg[stage] <= side_reg[stage-1];
     end
     if (valid_reg[LATENCY-1] && first_reg[LATENCY-1]) begin

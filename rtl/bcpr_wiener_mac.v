@@ -53,31 +53,25 @@ module bcpr_wiener_mac (
       assign real_rows[ACC_W*EST_W+:ACC_W] = {{(ACC_W - 1) {1'b0}}, est_real[EST_W-1]};
       assign imag_rows[ACC_W*EST_W+:ACC_W] = {{(ACC_W - 1) {1'b0}}, est_imag[EST_W-1]};
 
-      /* verilator lint_off PINCONNECTEMPTY */
       bcpr_wiener_csa #(
           .COUNT           (ROWS),
           .WIDTH           (ACC_W),
-          .LEVELS_PER_STAGE(ROWS),
-          .FINAL_ADD       (0)
+          .LEVELS_PER_STAGE(ROWS)
       ) u_real_product (
           .clk     (clk),
           .operands(real_rows),
-          .pair    (real_pairs[2*ACC_W*term+:2*ACC_W]),
-          .sum     ()
+          .pair    (real_pairs[2*ACC_W*term+:2*ACC_W])
       );
 
       bcpr_wiener_csa #(
           .COUNT           (ROWS),
           .WIDTH           (ACC_W),
-          .LEVELS_PER_STAGE(ROWS),
-          .FINAL_ADD       (0)
+          .LEVELS_PER_STAGE(ROWS)
       ) u_imag_product (
           .clk     (clk),
           .operands(imag_rows),
-          .pair    (imag_pairs[2*ACC_W*term+:2*ACC_W]),
-          .sum     ()
+          .pair    (imag_pairs[2*ACC_W*term+:2*ACC_W])
       );
-      /* verilator lint_on PINCONNECTEMPTY */
     end
   endgenerate
 
@@ -87,18 +81,18 @@ module bcpr_wiener_mac (
   // to the even neighbour, which gives rne(acc / 2^14) without another add.
   localparam [ACC_W-1:0] HALF = 1 << (SHIFT - 1);
 
-  wire [ACC_W-1:0] real_sum;
-  wire [ACC_W-1:0] imag_sum;
+  wire [2*ACC_W-1:0] real_pair;
+  wire [2*ACC_W-1:0] imag_pair;
+  wire [  ACC_W-1:0] real_sum;
+  wire [  ACC_W-1:0] imag_sum;
 
-  /* verilator lint_off PINCONNECTEMPTY */
   bcpr_wiener_csa #(
       .COUNT(2 * TERMS + 1),
       .WIDTH(ACC_W)
   ) u_real_tree (
       .clk     (clk),
       .operands({HALF, real_pairs}),
-      .pair    (),
-      .sum     (real_sum)
+      .pair    (real_pair)
   );
 
   bcpr_wiener_csa #(
@@ -107,10 +101,24 @@ module bcpr_wiener_mac (
   ) u_imag_tree (
       .clk     (clk),
       .operands({HALF, imag_pairs}),
-      .pair    (),
-      .sum     (imag_sum)
+      .pair    (imag_pair)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
+
+  bcpr_wiener_add #(
+      .WIDTH(ACC_W)
+  ) u_real_add (
+      .clk (clk),
+      .pair(real_pair),
+      .sum (real_sum)
+  );
+
+  bcpr_wiener_add #(
+      .WIDTH(ACC_W)
+  ) u_imag_add (
+      .clk (clk),
+      .pair(imag_pair),
+      .sum (imag_sum)
+  );
 
   // TIES TO EVEN AND CLAMP TO +-32767
   function [VHAT_W-1:0] round_clamp;

@@ -26,7 +26,7 @@ module bcpr_wiener_checker #(
     input logic                                  evt_est_zero
 );
 
-  localparam integer LATENCY = 33;  // w beat to z beat
+  localparam integer LATENCY = 24;  // w beat to z beat
   localparam integer EVT_LATENCY = 11;  // w beat to its zero-estimate pulse
   localparam integer SYMBOL_W = 8 * `BCPR_OUT_SAMPLE_W;
   localparam integer TABLE_WAIT = `BCPR_MAX_WINDOW + 8;  // a LANES 1 access waits out a window

@@ -8,9 +8,9 @@ seeds=${SEEDS:-"1 2 3"}
 status=0
 
 sources=(
-  rtl/bcpr_ram_sp.v rtl/bcpr_pilot_delay.v rtl/bcpr_rsqrt_rom.v rtl/bcpr_wiener_csa.v
-  rtl/bcpr_wiener_mac.v rtl/bcpr_wiener_norm.v rtl/bcpr_wiener_mult.v rtl/bcpr_wiener_rotate.v
-  rtl/bcpr_wiener_dtable.v rtl/bcpr_wiener.v
+  rtl/bcpr_ram_sp.v rtl/bcpr_pilot_delay.v rtl/bcpr_rsqrt_rom.v rtl/bcpr_cmul3.v
+  rtl/bcpr_wiener_csa.v rtl/bcpr_wiener_add.v rtl/bcpr_wiener_mac.v rtl/bcpr_wiener_norm.v
+  rtl/bcpr_wiener_rotate.v rtl/bcpr_wiener_dtable.v rtl/bcpr_wiener_dtable_ram.v rtl/bcpr_wiener.v
 )
 
 for lanes in 1 4; do

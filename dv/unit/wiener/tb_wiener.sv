@@ -12,7 +12,7 @@ module tb_wiener;
   localparam integer BEAT_W = LANES * 8 * `BCPR_OUT_SAMPLE_W;
   localparam integer EST_BEAT_W = LANES * 8 * 5 * 2 * `BCPR_EST_W;
   localparam integer DESC_W = `BCPR_DESC_W;
-  localparam integer LATENCY = 33;  // w beat to z beat
+  localparam integer LATENCY = 24;  // w beat to z beat
   localparam integer EVT_LATENCY = 11;  // w beat to its zero-estimate pulse
 
   logic                  clk = 1'b0;
@@ -50,7 +50,8 @@ module tb_wiener;
   initial void'($value$plusargs("timeout_cycles=%d", watchdog_limit));
   always @(posedge clk) begin
     watchdog_cycles <= watchdog_cycles + 1;
-    if (watchdog_cycles > watchdog_limit) $fatal(1, "watchdog: no end after %0d cycles", watchdog_limit);
+    if (watchdog_cycles > watchdog_limit)
+      $fatal(1, "watchdog: no end after %0d cycles", watchdog_limit);
   end
 
   bcpr_wiener #(
@@ -149,12 +150,13 @@ module tb_wiener;
 
   // D TABLE CONTENTS
   // Loaded behind the table port, which the test then writes over in part.
+  // In the flip-flop build row r of a bank sits in class r mod LANES.
   generate
     if (LANES == 1) begin : g_load_ram
       initial begin
         string path;
         if (!$value$plusargs("dir=%s", path)) $fatal(1, "missing +dir");
-        $readmemh({path, "/dtable.hex"}, dut.u_dtable.g_ram.u_ram.g_flop.mem);
+        $readmemh({path, "/dtable.hex"}, dut.g_table_ram.u_dtable.u_ram.g_flop.mem);
       end
     end else begin : g_load_flop
       logic [320*16-1:0] rows[0:63];
@@ -165,11 +167,29 @@ module tb_wiener;
         $readmemh({path, "/dtable.hex"}, rows);
       end
 
-      for (genvar row = 0; row < 64; row++) begin : g_row
-        initial #1 dut.u_dtable.g_flop.g_row[row].taps_row_reg = rows[row];
+      for (genvar class_number = 0; class_number < LANES; class_number++) begin : g_class
+        for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+          for (genvar row = 0; row < 32 / LANES; row++) begin : g_row
+            initial
+              #1
+                dut.g_table_flop.u_dtable.g_class[class_number].g_bank[bank].g_row[row].taps_row_reg =
+                  rows[32*bank+LANES*row+class_number];
+          end
+        end
       end
     end
   endgenerate
+
+  // ROTATIONS SEEN
+  // Every segment of stage 2 reads its rows through one class rotation,
+  // phi modulo LANES; each amount must occur.
+  int rotations[int];
+
+  always @(posedge clk) begin
+    if (rst_n && w_valid && w_first && w_desc[`BCPR_D_S2]) begin
+      rotations[w_desc[`BCPR_D_PHASE]%LANES]++;
+    end
+  end
 
   // TABLE PORT
   // Accesses of one phase, each held until its acknowledge
@@ -247,6 +267,255 @@ module tb_wiener;
     w_last  = 1'b0;
   endtask
 
+  // NORMALIZATION CASES
+  // A normalizer of its own takes one estimate a cycle, directed cases
+  // first, then random ones. The expected unit vector follows the steps of
+  // the specification here, with the two tables computed from their
+  // formulas in floating point.
+  localparam integer NORM_LATENCY = 10;
+  localparam real MAGNITUDE_BOUND = 7.0e-5;
+  localparam integer RANDOM_NORM_CASES = 20000;
+
+  logic        [31:0] norm_vhat = '0;
+  logic               norm_unit = 1'b0;
+  logic signed [15:0] norm_u_real;
+  logic signed [16:0] norm_u_sum;
+  logic signed [16:0] norm_u_dif;
+  logic               norm_done = 1'b0;
+  int                 norm_checks = 0;
+  int                 norm_sections    [int];  // o x 32 + t0 of the cases of step 3
+
+  bcpr_wiener_norm u_norm_check (
+      .clk   (clk),
+      .vhat  (norm_vhat),
+      .unit  (norm_unit),
+      .u_real(norm_u_real),
+      .u_sum (norm_u_sum),
+      .u_dif (norm_u_dif)
+  );
+
+  function automatic longint rne_shift(input longint value, input int shift);
+    longint quotient = value >>> shift;
+    longint remainder = value - (quotient <<< shift);
+    longint half = 64'sd1 <<< (shift - 1);
+    if (remainder > half || (remainder == half && quotient[0])) quotient++;
+    return quotient;
+  endfunction
+
+  function automatic longint clamp_unit(input longint value);
+    if (value > 16384) return 16384;
+    if (value < -16384) return -16384;
+    return value;
+  endfunction
+
+  function automatic longint isqrt(input longint value);
+    longint root = longint'($floor($sqrt(real'(value))));
+    while (root * root > value) root--;
+    while ((root + 1) * (root + 1) <= value) root++;
+    return root;
+  endfunction
+
+  // Steps 1 to 6 of the normalization; returns 1 for a case of step 3
+  function automatic bit unit_model(input int a0, input int b0, output int u_r, output int u_i,
+                                    output int region);
+    longint a, b, radius, scaled, rsa, rsb, y1;
+    int g, e, o, t, t0, t1, t2, largest;
+    real x_a, x_b;
+    region = -1;
+    if (a0 == 0 && b0 == 0) begin
+      u_r = 16384;
+      u_i = 0;
+      return 0;
+    end
+    if (b0 == 0) begin
+      u_r = a0 > 0 ? 16384 : -16384;
+      u_i = 0;
+      return 0;
+    end
+    if (a0 == 0) begin
+      u_r = 0;
+      u_i = b0 > 0 ? 16384 : -16384;
+      return 0;
+    end
+    largest = (a0 < 0 ? -a0 : a0) > (b0 < 0 ? -b0 : b0) ? (a0 < 0 ? -a0 : a0) : (b0 < 0 ? -b0 : b0);
+    g = 0;
+    while (g < 14 && (largest << (g + 1)) < 32768) g++;
+    a = longint'(a0) <<< g;
+    b = longint'(b0) <<< g;
+    radius = a * a + b * b;
+    e = radius >= (64'sd1 <<< 30);
+    scaled = e ? radius >>> 2 : radius;
+    o = scaled >= (64'sd1 <<< 29);
+    t = int'((scaled >>> (14 + o)) - 16384);
+    t0 = t / 512;
+    t1 = (t / 16) % 32;
+    t2 = t % 16;
+    x_a = (2.0 ** o) * (1.0 + (512.0 * t0 + 16.0 * t1 + 8.0) / 16384.0);
+    x_b = (2.0 ** o) * (1.0 + (512.0 * t0 + 256.0) / 16384.0);
+    rsa = longint'($floor(131072.0 / $sqrt(x_a) + 0.5));
+    rsb = longint'($floor(-65536.0 * $pow(x_b, -1.5) * (2.0 ** o) * (t2 - 7.5) / 16384.0 + 0.5));
+    y1 = rsa + rsb;
+    u_r = int'(clamp_unit(rne_shift(a * y1, 17 + e)));
+    u_i = int'(clamp_unit(rne_shift(b * y1, 17 + e)));
+    region = 64 * e + 32 * o + t0;
+    return 1;
+  endfunction
+
+  initial begin
+    int cases_a[$];
+    int cases_b[$];
+    bit cases_unit[$];
+    int pending_a[$];
+    int pending_b[$];
+    bit pending_unit[$];
+    bit pending_valid[$];
+    int magnitudes[$];
+    int boundary_a[$];
+    int boundary_b[$];
+
+    // ON EACH AXIS AND ZERO
+    magnitudes = '{1, 2, 3, 100, 4095, 16383, 16384, 32766, 32767};
+    foreach (magnitudes[index]) begin
+      cases_a = {cases_a, magnitudes[index], -magnitudes[index], 0, 0};
+      cases_b = {cases_b, 0, 0, magnitudes[index], -magnitudes[index]};
+    end
+    cases_a.push_back(0);
+    cases_b.push_back(0);
+
+    // EQUAL MAGNITUDES
+    magnitudes = '{1, 2, 3, 5, 181, 12345, 16383, 16384, 23170, 23171, 32767};
+    foreach (magnitudes[index]) begin
+      cases_a = {
+        cases_a, magnitudes[index], magnitudes[index], -magnitudes[index], -magnitudes[index]
+      };
+      cases_b = {
+        cases_b, magnitudes[index], -magnitudes[index], magnitudes[index], -magnitudes[index]
+      };
+    end
+
+    // SMALLEST AND LARGEST MAGNITUDES
+    cases_a = {cases_a, 1, 2, -1, 1, 32767, -32767, 32767, 1, -32767, 32766};
+    cases_b = {cases_b, 2, 1, 1, -32767, 1, -32767, -1, 32767, 32767, -32767};
+
+    // R AROUND 2^29 AND 2^30
+    // 2^29 - 3, 2^29, 2^30 - 6 and 2^30 + 1; 2^30 itself is a sum of two
+    // nonzero squares below 2^15 in no way.
+    boundary_a = '{22997, 16384, 25827, 24065};
+    boundary_b = '{2830, 16384, 20167, 22240};
+    foreach (boundary_a[index]) begin
+      cases_a = {
+        cases_a, boundary_a[index], -boundary_a[index], boundary_b[index], -boundary_b[index]
+      };
+      cases_b = {
+        cases_b, boundary_b[index], boundary_b[index], -boundary_a[index], boundary_a[index]
+      };
+    end
+    cases_a = {cases_a, 22997 / 2, 1, 24065 / 4};
+    cases_b = {cases_b, 2830 / 2, 1, 22240 / 4};
+
+    // EVERY t0, BOTH o AND BOTH e
+    for (int section = 0; section < 3; section++) begin
+      for (int coarse = 0; coarse < 32; coarse++) begin
+        longint target;
+        longint largest_part;
+        target = (64'sd1 <<< (28 + (section == 1))) * (16384 + 512 * coarse + 256) / 16384;
+        if (section == 2) target = 4 * target;
+        largest_part = section == 0 ? 16384 : section == 1 ? 23170 : 32767;
+        cases_a.push_back(int'(largest_part));
+        cases_b.push_back(int'(isqrt(target - largest_part * largest_part)));
+      end
+    end
+
+    foreach (cases_a[index]) cases_unit.push_back(1'b0);
+
+    // UNIT REQUESTS
+    cases_a = {cases_a, 1234, 0, -32767};
+    cases_b = {cases_b, -4321, 0, 5};
+    cases_unit = {cases_unit, 1'b1, 1'b1, 1'b1};
+
+    // RANDOM ESTIMATES
+    for (int index = 0; index < RANDOM_NORM_CASES; index++) begin
+      int shift;
+      shift = $urandom_range(0, 15);
+      cases_a.push_back($signed($urandom_range(0, 65534)) - 32767 >>> shift);
+      cases_b.push_back($signed($urandom_range(0, 65534)) - 32767 >>> $urandom_range(0, 15));
+      cases_unit.push_back(1'b0);
+    end
+
+    // One case a cycle, then idle cycles until the last has left
+    wait (rst_n);
+    foreach (cases_a[index]) begin
+      @(negedge clk);
+      norm_check_output(pending_a, pending_b, pending_unit, pending_valid);
+      norm_vhat = {cases_b[index][15:0], cases_a[index][15:0]};
+      norm_unit = cases_unit[index];
+      pending_a.push_back(cases_a[index]);
+      pending_b.push_back(cases_b[index]);
+      pending_unit.push_back(cases_unit[index]);
+      pending_valid.push_back(1'b1);
+    end
+    repeat (NORM_LATENCY + 1) begin
+      @(negedge clk);
+      norm_check_output(pending_a, pending_b, pending_unit, pending_valid);
+      pending_a.push_back(0);
+      pending_b.push_back(0);
+      pending_unit.push_back(1'b0);
+      pending_valid.push_back(1'b0);
+    end
+    foreach (pending_valid[index]) begin
+      if (pending_valid[index]) fail("normalization cases left unchecked");
+    end
+    for (int region = 0; region < 96; region++) begin
+      if (!norm_sections.exists(region))
+        fail($sformatf("no normalization case in table region %0d", region));
+    end
+    norm_done = 1'b1;
+  end
+
+  // The case applied NORM_LATENCY negative edges ago shows at the output.
+  task automatic norm_check_output(ref int pending_a[$], ref int pending_b[$],
+                                   ref bit pending_unit[$], ref bit pending_valid[$]);
+    int a0, b0, u_r, u_i, region, seen_r, seen_i;
+    bit  general;
+    bit  unit;
+    real magnitude;
+    if (pending_a.size() < NORM_LATENCY) return;
+    a0   = pending_a.pop_front();
+    b0   = pending_b.pop_front();
+    unit = pending_unit.pop_front();
+    if (!pending_valid.pop_front()) return;
+    if (unit) begin
+      general = 1'b0;
+      u_r = 16384;
+      u_i = 0;
+    end else begin
+      general = unit_model(a0, b0, u_r, u_i, region);
+    end
+    seen_r = norm_u_real;
+    seen_i = norm_u_real - norm_u_sum;
+    norm_checks++;
+    checks++;
+    if (seen_r != u_r || seen_i != u_i)
+      fail($sformatf(
+           "normalization of (%0d, %0d): (%0d, %0d) expected (%0d, %0d)",
+           a0,
+           b0,
+           seen_r,
+           seen_i,
+           u_r,
+           u_i
+           ));
+    if (norm_u_dif != -seen_r - seen_i)
+      fail($sformatf("normalization of (%0d, %0d): u_dif %0d", a0, b0, norm_u_dif));
+    if (general) begin
+      norm_sections[region]++;
+      magnitude = $sqrt(real'(seen_r) * seen_r + real'(seen_i) * seen_i);
+      if (magnitude > 16384.0 * (1.0 + MAGNITUDE_BOUND) ||
+          magnitude < 16384.0 * (1.0 - MAGNITUDE_BOUND))
+        fail($sformatf("normalization of (%0d, %0d): |u| = %f", a0, b0, magnitude));
+    end
+  endtask
+
   // STIMULUS
   initial begin
     int fd;
@@ -294,8 +563,13 @@ module tb_wiener;
     if (pulses != expected_pulses)
       fail($sformatf("%0d zero-estimate pulses, expected %0d", pulses, expected_pulses));
     if (table_accesses == 0) fail("no table accesses");
+    wait (norm_done);
+    for (int amount = 0; amount < LANES; amount++) begin
+      if (!rotations.exists(amount)) fail($sformatf("no segment with class rotation %0d", amount));
+    end
     $display("%0d beats, %0d zero-estimate pulses, %0d table accesses", received, pulses,
              table_accesses);
+    $display("%0d normalization cases", norm_checks);
     $display("%0d passed, %0d failed", errors == 0 ? 1 : 0, errors == 0 ? 0 : 1);
     if (errors != 0) $fatal(1, "%0d errors in %0d checks", errors, checks);
     $finish;

@@ -8,10 +8,12 @@ module bcpr_wiener_checker #(
     input logic                                  rst_n,
     input logic                                  w_valid,
     input logic [LANES*8*`BCPR_OUT_SAMPLE_W-1:0] w_y,
+    input logic [                   LANES*5-1:0] w_row,
     input logic [                     LANES-1:0] w_lane_en,
     input logic                                  w_first,
     input logic                                  w_last,
     input logic [              `BCPR_DESC_W-1:0] w_desc,
+    input logic                                  tbl_bank,
     input logic                                  d_req,
     input logic                                  d_we,
     input logic [                          13:0] d_addr,
@@ -45,6 +47,32 @@ module bcpr_wiener_checker #(
   assert property (w_valid && !w_last |=> $stable(w_desc))
   else $error("w_desc changed inside a segment");
 
+  // ROW CLASSES
+  // Lane j reads rows of offset j - phi modulo LANES, on every lane of every
+  // beat, which lets the D table read each class through one lane.
+  genvar lane;
+  genvar amount;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_row_class
+      a_row_class :
+      assert property (w_valid |->
+          (w_row[5*lane+:5] + w_desc[`BCPR_D_PHASE] + LANES - lane) % LANES == 0)
+      else
+        $error(
+            "lane %0d row %0d outside its class for phase %0d",
+            lane,
+            w_row[5*lane+:5],
+            w_desc[`BCPR_D_PHASE]
+        );
+    end
+
+    for (amount = 0; amount < LANES; amount = amount + 1) begin : g_rotation
+      c_rotation :
+      cover property (w_valid && w_first && w_desc[`BCPR_D_S2] &&
+                      w_desc[`BCPR_D_PHASE] % LANES == amount);
+    end
+  endgenerate
+
   // FIXED LATENCY
   a_z_follows_w :
   assert property (w_valid |-> ##LATENCY z_valid && z_first == $past(
@@ -61,7 +89,6 @@ module bcpr_wiener_checker #(
 
   // BYPASS IS EXACT
   // With S2 clear, and on lanes outside the window, z equals y.
-  genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       a_bypass :
@@ -97,6 +124,9 @@ module bcpr_wiener_checker #(
   a_d_ack_time :
   assert property ($rose(d_req) |-> ##[2:TABLE_WAIT] d_ack)
   else $error("table access not acknowledged within one window");
+  a_d_shadow :
+  assert property (d_req && w_valid |-> w_desc[`BCPR_D_BANK] != tbl_bank)
+  else $error("table access to the bank a w beat reads");
   a_d_slot :
   assert property (d_req |-> d_addr[2:0] < 3'd5)
   else $error("table request for slot 5 to 7");
@@ -110,10 +140,12 @@ bind bcpr_wiener bcpr_wiener_checker #(
     .rst_n       (rst_n),
     .w_valid     (w_valid),
     .w_y         (w_y),
+    .w_row       (w_row),
     .w_lane_en   (w_lane_en),
     .w_first     (w_first),
     .w_last      (w_last),
     .w_desc      (w_desc),
+    .tbl_bank    (tbl_bank),
     .d_req       (d_req),
     .d_we        (d_we),
     .d_addr      (d_addr),

@@ -233,6 +233,55 @@ the same cycle is built from paired rows, separate banks or flip-flops. The D
 table is read 1,280 taps wide every cycle, so at LANES 4 both of its banks
 are flip-flop arrays.
 
+Wiener bank
+-----------
+
+The D table at LANES 4 is arranged in four row classes by offset modulo 4.
+Because P is a multiple of 4 and stage 2 keeps the input's lane alignment,
+the row of lane j is congruent to j - phi modulo 4 for a whole segment. Class
+c holds rows c, c + 4, ..., c + 28 of both banks and reads the row of lane
+(c + phi) mod 4 through a one-hot select over its own 16 rows. One rotation
+per segment, taken from PHASE at the segment's first w beat, then steers the
+four class outputs to the lanes. No lane selects among all 64 rows. A lane
+whose row lies outside its class reads zero taps, and the bound checker
+asserts that this never happens.
+
+A D table read goes through the class selects of the shadow bank, which no
+segment in flight reads while the table banks allow the access. The read
+still waits for a cycle in which the datapath does not read that bank. The
+OR of the shadow bank's class outputs then holds only the addressed row and
+component, and a 40-way column select gives the word. Writes use their own
+row and column selects. At LANES 1 there is one class and both banks share a
+one-port RAM that is read by row on every symbol, with table accesses
+waiting for a free cycle.
+
+Per component and lane the bank makes 87 real multiplications a symbol: 80
+for the 40 taps, four in the normalization and three in the final rotation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage from w
+     - Step
+   * - 1 to 3
+     - input registers, class select and rotation, multiplier operands
+   * - 4 to 10
+     - tap products as carry-save pairs, one tree, split final add, v^
+       rounded and clamped
+   * - 11, 12
+     - magnitudes, then g and the shifted a and b
+   * - 13, 14
+     - the squares, then R
+   * - 15, 16
+     - table index from R', then RSA and RSB
+   * - 17, 18
+     - y1 = RSA + RSB, then a y1 and b y1
+   * - 19, 20
+     - u rounded and clamped with the axis cases, then u_r - u_i and
+       -u_r - u_i for the conjugate product
+   * - 21 to 24
+     - pre-add of y, three products, post-add, rounding and saturation
+
 Latency
 -------
 
@@ -257,7 +306,7 @@ their last output.
    * - y to w (bcpr_pilot), by P and N_d
      - 13 (16, 3) to 27 (32, 5)
    * - w to z (bcpr_wiener)
-     - 33
+     - 24
 
 The stage-2 start also waits for the y delay of the window's first pilots, so
 the first output beat follows the last input beat by about 1,340 to 1,400

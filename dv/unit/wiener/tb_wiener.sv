@@ -398,8 +398,8 @@ module tb_wiener;
     cases_b = {cases_b, 2, 1, 1, -32767, 1, -32767, -1, 32767, 32767, -32767};
 
     // R AROUND 2^29 AND 2^30
-    // 2^29 - 3, 2^29, 2^30 - 6 and 2^30 + 1; 2^30 itself is a sum of two
-    // nonzero squares below 2^15 in no way.
+    // R = 2^29 - 3, 2^29, 2^30 - 6 and 2^30 + 1. No two nonzero squares add
+    // up to 2^30, so the nearest sums on either side stand in for it.
     boundary_a = '{22997, 16384, 25827, 24065};
     boundary_b = '{2830, 16384, 20167, 22240};
     foreach (boundary_a[index]) begin
@@ -435,9 +435,7 @@ module tb_wiener;
 
     // RANDOM ESTIMATES
     for (int index = 0; index < RANDOM_NORM_CASES; index++) begin
-      int shift;
-      shift = $urandom_range(0, 15);
-      cases_a.push_back($signed($urandom_range(0, 65534)) - 32767 >>> shift);
+      cases_a.push_back($signed($urandom_range(0, 65534)) - 32767 >>> $urandom_range(0, 15));
       cases_b.push_back($signed($urandom_range(0, 65534)) - 32767 >>> $urandom_range(0, 15));
       cases_unit.push_back(1'b0);
     end

@@ -221,8 +221,8 @@ def run_case(inverse, lanes, gap, block_gap, seed, blocks, directed, workdir, co
             else:
                 note += ", error %.2f, above the bound's input range" % error
         notes.append(note)
-    print("%s %s: %d blocks, bit-exact against the model and within the NumPy bound: %s"
-          % ("PASS" if ok else "FAIL", name, len(data), ok))
+    checks = "bit-exact against the model" + ("" if inverse else ", within the NumPy bound where it applies")
+    print("%s %s: %d blocks, %s" % ("PASS" if ok else "FAIL", name, len(data), checks))
     for note in notes:
         print("  " + note)
     return ok

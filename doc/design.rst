@@ -285,8 +285,9 @@ k1, k2 and k3 of the specification. Operands leave a stage in position
 order, so ``bcpr_fft_dif_ctrl`` counts the output beats next to the drain
 count, and the bits of that count select the fold and the factors.
 
-The W8 stage (``bcpr_fft_dif_w8``) forms v_re + v_im and v_im - v_re, or
-their negations for m = 3, in a 21-bit pre-add stage. The next stage
+The W8 stage (``bcpr_fft_dif_w8``) forms v_re + v_im and v_im - v_re for
+m = 1, or v_im - v_re and -(v_re + v_im) for m = 3, in a 21-bit pre-add
+stage. The next stage
 multiplies by K = 11,585 as six shifted terms in one carry-save tree and
 carry-propagate add. Operands without a W8 factor take 2^14 there instead of
 K, so every position of the stage rounds the same 35-bit product by 2^15.

@@ -20,7 +20,9 @@ SOURCES = [
     "bcpr_fft_dit_w8.v", "bcpr_fft_dit_ctrl.v", "bcpr_fft_delay.v", "bcpr_fft_round.v",
     "bcpr_cmul3.v", "bcpr_twiddle_rom.v", "bcpr_fifo_pr.v", "bcpr_ram_sp.v",
 ]
-CHECKERS = [os.path.join(ROOT, "dv", "bind", "bcpr_fft_inv_checker.sv")]
+# The shared FFT checker adds the delay memory and core framing assertions.
+CHECKERS = [os.path.join(ROOT, "dv", "bind", name)
+            for name in ("bcpr_fft_checker.sv", "bcpr_fft_inv_checker.sv")]
 LATENCY = {1: 2090, 4: 554}
 POINTS = model.POINTS
 WIDTH = 24

@@ -53,7 +53,8 @@ for lanes in 1 4; do
     tools/sim --seed "$seed" --random-init "$seed" --top tb_theta -I rtl \
       -D TB_LANES="$lanes" -D TB_SEGMENTS="$segments" \
       "${ifft_sources[@]}" "${theta_sources[@]}" \
-      dv/bind/bcpr_theta_checker.sv dv/bind/bcpr_fifo_pr_checker.sv dv/bind/bcpr_fft_inv_checker.sv \
+      dv/bind/bcpr_theta_checker.sv dv/bind/bcpr_fifo_pr_checker.sv \
+      dv/bind/bcpr_fft_checker.sv dv/bind/bcpr_fft_inv_checker.sv \
       dv/unit/theta/tb_theta.sv +vectors="$vectors" $slow >"$log" 2>&1 || rc=$?
     report "bcpr_theta LANES $lanes seed $seed" "$log" "$rc"
   done

@@ -59,23 +59,24 @@ module bcpr_fft_dit_w8 #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_pipe_reg <= 2'b00;
-      take_pipe_reg  <= 2'b00;
-      op_valid_reg   <= 1'b0;
-      m_valid        <= 1'b0;
+      valid_pipe_reg  <= 2'b00;
+      take_pipe_reg   <= 2'b00;
+      second_pipe_reg <= 2'b00;
+      pre_k_reg       <= 1'b0;
+      pre_m2_reg      <= 1'b0;
+      scale_m2_reg    <= 1'b0;
+      op_valid_reg    <= 1'b0;
+      m_valid         <= 1'b0;
     end else begin
-      valid_pipe_reg <= {valid_pipe_reg[0], s_valid};
-      take_pipe_reg  <= {take_pipe_reg[0], take};
-      op_valid_reg   <= take_pipe_reg[1];
-      m_valid        <= op_valid_reg;
+      valid_pipe_reg  <= {valid_pipe_reg[0], s_valid};
+      take_pipe_reg   <= {take_pipe_reg[0], take};
+      second_pipe_reg <= {second_pipe_reg[0], second_half};
+      pre_k_reg       <= factor_k;
+      pre_m2_reg      <= factor_m2;
+      scale_m2_reg    <= pre_m2_reg;
+      op_valid_reg    <= take_pipe_reg[1];
+      m_valid         <= op_valid_reg;
     end
-  end
-
-  always @(posedge clk) begin
-    second_pipe_reg <= {second_pipe_reg[0], second_half};
-    pre_k_reg       <= factor_k;
-    pre_m2_reg      <= factor_m2;
-    scale_m2_reg    <= pre_m2_reg;
   end
 
   wire bf_valid = valid_pipe_reg[1];

@@ -19,9 +19,11 @@ for lanes in 1 4; do
     log="$build/wiener_lanes${lanes}_seed${seed}.log"
     python3 dv/unit/wiener/wiener_ref.py --lanes "$lanes" --seed "$seed" --segments 60 \
       --out "$vectors" >/dev/null
+    python3 dv/unit/wiener/wiener_ref.py --seed "$seed" --norm-vectors "$vectors/norm.txt" >/dev/null
     rc=0
     tools/sim --seed "$seed" --random-init "$seed" --top tb_wiener -I rtl -D TB_LANES="$lanes" "${sources[@]}" \
-      dv/bind/bcpr_wiener_checker.sv dv/unit/wiener/tb_wiener.sv +dir="$vectors" >"$log" 2>&1 || rc=$?
+      dv/bind/bcpr_wiener_checker.sv dv/unit/wiener/tb_wiener.sv +dir="$vectors" \
+      +norm_vectors="$vectors/norm.txt" >"$log" 2>&1 || rc=$?
     if [ "$rc" -eq 0 ] && grep -q '^1 passed, 0 failed$' "$log"; then
       echo "bcpr_wiener LANES $lanes seed $seed: pass ($(grep -Eo '^[0-9]+ beats' "$log"))"
     else

@@ -268,10 +268,11 @@ module tb_wiener;
   endtask
 
   // NORMALIZATION CASES
-  // A normalizer of its own takes one estimate a cycle, directed cases
-  // first, then random ones. The expected unit vector follows the steps of
-  // the specification here, with the two tables computed from their
-  // formulas in floating point.
+  // A normalizer of its own takes one estimate a cycle: directed cases,
+  // random ones, then the reference's vectors when +norm_vectors names
+  // them. Every result is checked against the steps of the specification
+  // computed here, with the two tables from their formulas in floating
+  // point, and a reference vector against its own u as well.
   localparam integer NORM_LATENCY = 10;
   localparam real MAGNITUDE_BOUND = 7.0e-5;
   localparam integer RANDOM_NORM_CASES = 20000;
@@ -283,7 +284,8 @@ module tb_wiener;
   logic signed [16:0] norm_u_dif;
   logic               norm_done = 1'b0;
   int                 norm_checks = 0;
-  int                 norm_sections    [int];  // o x 32 + t0 of the cases of step 3
+  int                 norm_reference_cases = 0;
+  int                 norm_sections            [int];  // o x 32 + t0 of the cases of step 3
 
   bcpr_wiener_norm u_norm_check (
       .clk   (clk),
@@ -369,6 +371,8 @@ module tb_wiener;
     int pending_b[$];
     bit pending_unit[$];
     bit pending_valid[$];
+    int cases_reference[$];  // u_i << 16 | u_r from the reference, or -1
+    int pending_reference[$];
     int magnitudes[$];
     int boundary_a[$];
     int boundary_b[$];
@@ -440,25 +444,51 @@ module tb_wiener;
       cases_unit.push_back(1'b0);
     end
 
+    foreach (cases_a[index]) cases_reference.push_back(-1);
+
+    // REFERENCE VECTORS
+    begin
+      string path;
+      int fd;
+      logic [15:0] a0, b0, u_r, u_i;
+      if ($value$plusargs("norm_vectors=%s", path)) begin
+        fd = $fopen(path, "r");
+        if (fd == 0) $fatal(1, "missing %s", path);
+        while ($fscanf(
+            fd, "%h %h %h %h", a0, b0, u_r, u_i
+        ) == 4) begin
+          cases_a.push_back($signed(a0));
+          cases_b.push_back($signed(b0));
+          cases_unit.push_back(1'b0);
+          cases_reference.push_back({u_i, u_r});
+          norm_reference_cases++;
+        end
+        $fclose(fd);
+        if (norm_reference_cases == 0) fail($sformatf("no vectors in %s", path));
+      end
+    end
+
     // One case a cycle, then idle cycles until the last has left
     wait (rst_n);
     foreach (cases_a[index]) begin
       @(negedge clk);
-      norm_check_output(pending_a, pending_b, pending_unit, pending_valid);
+      norm_check_output(pending_a, pending_b, pending_unit, pending_valid, pending_reference);
       norm_vhat = {cases_b[index][15:0], cases_a[index][15:0]};
       norm_unit = cases_unit[index];
       pending_a.push_back(cases_a[index]);
       pending_b.push_back(cases_b[index]);
       pending_unit.push_back(cases_unit[index]);
       pending_valid.push_back(1'b1);
+      pending_reference.push_back(cases_reference[index]);
     end
     repeat (NORM_LATENCY + 1) begin
       @(negedge clk);
-      norm_check_output(pending_a, pending_b, pending_unit, pending_valid);
+      norm_check_output(pending_a, pending_b, pending_unit, pending_valid, pending_reference);
       pending_a.push_back(0);
       pending_b.push_back(0);
       pending_unit.push_back(1'b0);
       pending_valid.push_back(1'b0);
+      pending_reference.push_back(-1);
     end
     foreach (pending_valid[index]) begin
       if (pending_valid[index]) fail("normalization cases left unchecked");
@@ -472,15 +502,17 @@ module tb_wiener;
 
   // The case applied NORM_LATENCY negative edges ago shows at the output.
   task automatic norm_check_output(ref int pending_a[$], ref int pending_b[$],
-                                   ref bit pending_unit[$], ref bit pending_valid[$]);
-    int a0, b0, u_r, u_i, region, seen_r, seen_i;
+                                   ref bit pending_unit[$], ref bit pending_valid[$],
+                                   ref int pending_reference[$]);
+    int a0, b0, u_r, u_i, region, seen_r, seen_i, reference;
     bit  general;
     bit  unit;
     real magnitude;
     if (pending_a.size() < NORM_LATENCY) return;
-    a0   = pending_a.pop_front();
-    b0   = pending_b.pop_front();
+    a0 = pending_a.pop_front();
+    b0 = pending_b.pop_front();
     unit = pending_unit.pop_front();
+    reference = pending_reference.pop_front();
     if (!pending_valid.pop_front()) return;
     if (unit) begin
       general = 1'b0;
@@ -502,6 +534,24 @@ module tb_wiener;
            seen_i,
            u_r,
            u_i
+           ));
+    if (reference != -1 && (seen_r != $signed(
+            reference[15:0]
+        ) || seen_i != $signed(
+            reference[31:16]
+        )))
+      fail($sformatf(
+           "normalization of (%0d, %0d): (%0d, %0d), the reference gives (%0d, %0d)",
+           a0,
+           b0,
+           seen_r,
+           seen_i,
+           $signed(
+               reference[15:0]
+           ),
+           $signed(
+               reference[31:16]
+           )
            ));
     if (norm_u_dif != -seen_r - seen_i)
       fail($sformatf("normalization of (%0d, %0d): u_dif %0d", a0, b0, norm_u_dif));
@@ -567,7 +617,8 @@ module tb_wiener;
     end
     $display("%0d beats, %0d zero-estimate pulses, %0d table accesses", received, pulses,
              table_accesses);
-    $display("%0d normalization cases", norm_checks);
+    $display("%0d normalization cases, %0d of them from the reference", norm_checks,
+             norm_reference_cases);
     $display("%0d passed, %0d failed", errors == 0 ? 1 : 0, errors == 0 ? 0 : 1);
     if (errors != 0) $fatal(1, "%0d errors in %0d checks", errors, checks);
     $finish;

@@ -2,6 +2,7 @@
 rtl/bcpr_capture.v
 rtl/bcpr_cmul.v
 rtl/bcpr_cmul3.v
+rtl/bcpr_fd_csa.v
 rtl/bcpr_fd_ctable.v
 rtl/bcpr_fd_mac.v
 rtl/bcpr_fd_mimo.v

@@ -8,10 +8,10 @@ module bcpr_fd_ctable #(
     input wire rst_n,
 
     // MIMO ROW READS
-    input  wire [                  ((LANES == 4) ? 2 : 1)-1:0] rd_en,
-    input  wire [               ((LANES == 4) ? 2 : 1)*10-1:0] rd_row,
-    input  wire                                                rd_bank,
-    output wire [((LANES == 4) ? 2 : 1)*16*2*`BCPR_COEF_W-1:0] rd_data,
+    input  wire [                      ((LANES == 4) ? 2 : 1)-1:0] rd_en,
+    input  wire [                   ((LANES == 4) ? 2 : 1)*10-1:0] rd_row,
+    input  wire                                                    rd_bank,
+    output wire [((LANES == 4) ? 2 : 1)*16*(3*`BCPR_COEF_W+1)-1:0] rd_data,
 
     // TABLE PORT
     input  wire        tbl_bank,
@@ -24,7 +24,9 @@ module bcpr_fd_ctable #(
 );
 
   localparam integer PAIRS = (LANES == 4) ? 2 : 1;
-  localparam integer ROW_W = 16 * 2 * `BCPR_COEF_W;
+  localparam integer CW = `BCPR_COEF_W;
+  localparam integer ENTRY_W = 3 * CW + 1;
+  localparam integer ROW_W = 16 * ENTRY_W;
   localparam integer ROWS = 1024;
   localparam integer QUARTERS = (LANES == 4) ? 4 : 1;
   localparam integer QUARTER_W = (QUARTERS > 1) ? 2 : 1;
@@ -84,13 +86,30 @@ module bcpr_fd_ctable #(
     end
   end
 
+  // ENTRY FORMAT
+  // An entry holds what the three-multiplication product reads: c_re, c_im
+  // and c_re + c_im. Row 0 keeps its two real coefficients swapped, c1024 as
+  // c_re and c0 as c_im, with a zero sum, which the MIMO special bins expect.
+  // The APB word is the entry's two halves in either order.
+  wire                      port_row_zero = (port_row == 10'd0);
+  wire signed [     CW-1:0] write_real = c_wdata[CW-1:0];
+  wire signed [     CW-1:0] write_imag = c_wdata[2*CW-1:CW];
+  wire signed [       CW:0] write_real_wide = {write_real[CW-1], write_real};
+  wire signed [       CW:0] write_imag_wide = {write_imag[CW-1], write_imag};
+  wire        [ENTRY_W-1:0] write_entry;
+
+  assign write_entry = port_row_zero ? {{(CW + 1) {1'b0}}, write_real, write_imag} :
+      {write_real_wide + write_imag_wide, write_imag, write_real};
+
+  wire [2*CW-1:0] read_halves = port_row_data[port_word*ENTRY_W+:2*CW];
+
   integer word;
   always @(posedge clk) begin
     if (port_state_reg == PORT_FETCH) begin
-      c_rdata <= port_row_data[port_word*32+:32];
+      c_rdata <= port_row_zero ? {read_halves[CW-1:0], read_halves[2*CW-1:CW]} : read_halves;
       for (word = 0; word < 16; word = word + 1) begin
-        merge_row_reg[word*32+:32] <= (port_word == word[3:0]) ? c_wdata :
-            port_row_data[word*32+:32];
+        merge_row_reg[word*ENTRY_W+:ENTRY_W] <= (port_word == word[3:0]) ? write_entry :
+            port_row_data[word*ENTRY_W+:ENTRY_W];
       end
     end
   end

@@ -37,10 +37,11 @@ module bcpr_fd_mimo #(
   localparam integer PAIRS = (LANES == 4) ? 2 : 1;
   localparam integer ZBIN_W = 4 * `BCPR_FFT_W;
   localparam integer F_W = 4 * 2 * (`BCPR_FFT_W + 1);
-  localparam integer ROW_W = 16 * 2 * `BCPR_COEF_W;
+  localparam integer ENTRY_W = 3 * `BCPR_COEF_W + 1;  // C table entry: sum, imag, real
+  localparam integer ROW_W = 16 * ENTRY_W;
   localparam integer OUTS = (LANES == 4) ? 4 : 2;  // output subcarriers per cycle
   localparam integer SPECTRA = OUTS / 2;
-  localparam integer MAC_ROW_W = OUTS * 4 * 2 * `BCPR_COEF_W;
+  localparam integer MAC_ROW_W = OUTS * 4 * ENTRY_W;
   localparam integer T_W = OUTS * 2 * `BCPR_IFFT_W;
   localparam integer REPACK_W = SPECTRA * 2 * `BCPR_IFFT_W;
   localparam integer Y_W = 2 * 2 * `BCPR_IFFT_W;  // Y1 over Y0
@@ -49,8 +50,8 @@ module bcpr_fd_mimo #(
   // Pipeline positions after the pair register
   localparam integer AT_MAC = 1;
   localparam integer AT_SHIFT_INDEX = 4;
-  localparam integer AT_REPACK = 12;
-  localparam integer AT_WRITE = 14;
+  localparam integer AT_REPACK = 11;
+  localparam integer AT_WRITE = 13;
 
   // Control bus fields
   localparam integer CTL_K = 0;
@@ -168,12 +169,12 @@ module bcpr_fd_mimo #(
       wire [9:0] mac_k = control_pipe_reg[AT_MAC][CTL_K+lane*10+:10];
       wire [9:0] shift_k = shift_k_all[lane*10+:10];
       wire [9:0] before_repack_k = control_pipe_reg[AT_REPACK-1][CTL_K+lane*10+:10];
+      wire before_repack_odd = control_pipe_reg[AT_REPACK-1][CTL_M];
       wire [9:0] write_k = control_write[CTL_K+lane*10+:10];
       wire [9:0] write_mirror = ~write_k + 1'b1;
 
       wire [F_W-1:0] f;
       wire [T_W-1:0] t;
-      wire [T_W-1:0] t_copy;
       wire [T_W-1:0] t_shift;
       wire [MAC_ROW_W-1:0] mac_row;
       wire [REPACK_W-1:0] yk;
@@ -202,8 +203,7 @@ module bcpr_fd_mimo #(
           .c_row  (mac_row),
           .f      (f),
           .special(mac_k == 10'd0),
-          .t      (t),
-          .t_copy (t_copy)
+          .t      (t)
       );
 
       bcpr_fd_shift #(
@@ -212,18 +212,18 @@ module bcpr_fd_mimo #(
           .clk    (clk),
           .k      (shift_k),
           .m      (shift_m),
-          .special(shift_k == 10'd0),
           .t      (t),
-          .t_copy (t_copy),
           .t_shift(t_shift)
       );
 
-      // The repack flag selects the operands of every repack adder, so it is
-      // decoded a cycle early and leaves a register.
+      // The repack flags select the operands of every repack adder, so they
+      // are decoded a cycle early and leave registers.
       reg repack_special_reg;
+      reg repack_odd_reg;
 
       always @(posedge clk) begin
         repack_special_reg <= (before_repack_k == 10'd0);
+        repack_odd_reg     <= before_repack_odd;
       end
 
       bcpr_fd_repack #(
@@ -232,6 +232,7 @@ module bcpr_fd_mimo #(
           .clk    (clk),
           .t_shift(t_shift),
           .special(repack_special_reg),
+          .odd    (repack_odd_reg),
           .yk     (yk),
           .yn     (yn)
       );

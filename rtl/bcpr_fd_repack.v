@@ -8,6 +8,7 @@ module bcpr_fd_repack #(
 
     input wire [SPECTRA*2*2*`BCPR_IFFT_W-1:0] t_shift,
     input wire                                special,  // bins 0 and 1,024
+    input wire                                odd,      // odd m, bin 1,024 negated
 
     output reg [SPECTRA*2*`BCPR_IFFT_W-1:0] yk,  // Y1 over Y0 at bin k
     output reg [SPECTRA*2*`BCPR_IFFT_W-1:0] yn   // Y1 over Y0 at bin N - k
@@ -36,26 +37,31 @@ module bcpr_fd_repack #(
 
       // SUMS
       // The special bins pass their words through the same adders with the
-      // other operand masked, so the saturation stage needs no bypass.
-      wire [  TW:0] even_real_wide = {even_real[TW-1], even_real};
-      wire [  TW:0] even_imag_wide = {even_imag[TW-1], even_imag};
-      wire [  TW:0] odd_real_wide = {odd_real[TW-1], odd_real};
-      wire [  TW:0] odd_imag_wide = {odd_imag[TW-1], odd_imag};
-      wire [  TW:0] k_imag_base = special ? {(TW + 1) {1'b0}} : even_imag_wide;
-      wire [  TW:0] k_real_other = special ? {(TW + 1) {1'b0}} : odd_imag_wide;
-      wire [  TW:0] n_real_base = special ? even_imag_wide : even_real_wide;
-      wire [  TW:0] n_imag_base = special ? odd_imag_wide : odd_real_wide;
-      wire [  TW:0] n_imag_other = special ? {(TW + 1) {1'b0}} : even_imag_wide;
+      // other operand masked. For odd m the words of bin 1,024 are negated
+      // here, with the base masked instead.
+      wire [TW:0] even_real_wide = {even_real[TW-1], even_real};
+      wire [TW:0] even_imag_wide = {even_imag[TW-1], even_imag};
+      wire [TW:0] odd_real_wide = {odd_real[TW-1], odd_real};
+      wire [TW:0] odd_imag_wide = {odd_imag[TW-1], odd_imag};
+      wire negate = special && odd;
+      wire [TW:0] k_imag_base = special ? {(TW + 1) {1'b0}} : even_imag_wide;
+      wire [TW:0] k_real_other = special ? {(TW + 1) {1'b0}} : odd_imag_wide;
+      wire [TW:0] n_real_pass = special ? even_imag_wide : even_real_wide;
+      wire [TW:0] n_imag_pass = special ? odd_imag_wide : odd_real_wide;
+      wire [TW:0] n_real_base = negate ? {(TW + 1) {1'b0}} : n_real_pass;
+      wire [TW:0] n_real_other = negate ? even_imag_wide : k_real_other;
+      wire [TW:0] n_imag_base = negate ? {(TW + 1) {1'b0}} : n_imag_pass;
+      wire [TW:0] n_imag_other = negate ? odd_imag_wide : k_imag_base;
 
-      reg  [  TW:0] k_real_reg;
-      reg  [  TW:0] k_imag_reg;
-      reg  [  TW:0] n_real_reg;
-      reg  [  TW:0] n_imag_reg;
+      reg [TW:0] k_real_reg;
+      reg [TW:0] k_imag_reg;
+      reg [TW:0] n_real_reg;
+      reg [TW:0] n_imag_reg;
 
       always @(posedge clk) begin
         k_real_reg <= even_real_wide - k_real_other;
         k_imag_reg <= k_imag_base + odd_real_wide;
-        n_real_reg <= n_real_base + k_real_other;
+        n_real_reg <= negate ? n_real_base - n_real_other : n_real_base + n_real_other;
         n_imag_reg <= n_imag_base - n_imag_other;
       end
 

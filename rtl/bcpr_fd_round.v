@@ -1,41 +1,56 @@
-// Convergent rounding by a power of two followed by saturation
-`include "bcpr_defines.vh"
-
+// Final add of a carry-save pair with convergent rounding by a power of two and saturation
 module bcpr_fd_round #(
-    parameter integer IN_W  = 38,
-    parameter integer SHIFT = 7,
-    parameter integer OUT_W = 24
+    parameter integer IN_W    = 38,
+    parameter integer SHIFT   = 7,
+    parameter integer OUT_W   = 24,
+    parameter integer SPLIT_W = 19  // bits of the first add, above SHIFT
 ) (
-    input  wire [ IN_W-1:0] value,
-    output wire [OUT_W-1:0] result
+    input wire clk,
+
+    input  wire [ IN_W-1:0] sum,
+    input  wire [ IN_W-1:0] carry,
+    output reg  [OUT_W-1:0] result  // two cycles after sum and carry
 );
 
+  localparam integer HIGH_W = IN_W - SPLIT_W;
   localparam integer QUOTIENT_W = IN_W - SHIFT;
-  localparam integer SUM_W = QUOTIENT_W + 1;
+  localparam [SPLIT_W:0] HALF = 1 << (SHIFT - 1);
 
-  // ROUND HALF TO EVEN
-  wire [QUOTIENT_W-1:0] quotient = value[IN_W-1:SHIFT];
-  wire                  half = value[SHIFT-1];
-  wire                  sticky;
-  wire                  round_up;
+  // LOW ADD
+  // Half a step is added here, so the quotient is the rounded value except on
+  // a tie, where the low bits come out zero and an odd quotient is one too
+  // high.
+  wire [SPLIT_W:0] low_total = {1'b0, sum[SPLIT_W-1:0]} + {1'b0, carry[SPLIT_W-1:0]} + HALF;
 
-  generate
-    if (SHIFT > 1) begin : g_sticky
-      assign sticky = |value[SHIFT-2:0];
-    end else begin : g_no_sticky
-      assign sticky = 1'b0;
+  reg [SPLIT_W-SHIFT-1:0] low_quotient_reg;
+  reg low_carry_reg;
+  reg tie_reg;
+  reg [HIGH_W-1:0] high_sum_reg;
+  reg [HIGH_W-1:0] high_carry_reg;
+
+  always @(posedge clk) begin
+    low_quotient_reg <= low_total[SPLIT_W-1:SHIFT];
+    low_carry_reg    <= low_total[SPLIT_W];
+    tie_reg          <= (low_total[SHIFT-1:0] == {SHIFT{1'b0}});
+    high_sum_reg     <= sum[IN_W-1:SPLIT_W];
+    high_carry_reg   <= carry[IN_W-1:SPLIT_W];
+  end
+
+  // HIGH ADD AND SATURATION
+  // Clearing the low bit on a tie never crosses a limit, so the saturation
+  // test reads the quotient before it.
+  wire [HIGH_W-1:0] low_carry = {{(HIGH_W - 1) {1'b0}}, low_carry_reg};
+  wire [HIGH_W-1:0] high_total = high_sum_reg + high_carry_reg + low_carry;
+  wire [QUOTIENT_W-1:0] quotient = {high_total, low_quotient_reg};
+  wire high_ones = &quotient[QUOTIENT_W-1:OUT_W-1];
+  wire high_zeros = ~|quotient[QUOTIENT_W-1:OUT_W-1];
+
+  always @(posedge clk) begin
+    if (high_ones || high_zeros) begin
+      result <= {quotient[OUT_W-1:1], quotient[0] && !tie_reg};
+    end else begin
+      result <= {quotient[QUOTIENT_W-1], {(OUT_W - 1) {!quotient[QUOTIENT_W-1]}}};
     end
-  endgenerate
-
-  assign round_up = half && (sticky || quotient[0]);
-
-  wire [SUM_W-1:0] rounded = {quotient[QUOTIENT_W-1], quotient} + {{(SUM_W - 1) {1'b0}}, round_up};
-
-  // SATURATION
-  wire high_ones = &rounded[SUM_W-1:OUT_W-1];
-  wire high_zeros = ~|rounded[SUM_W-1:OUT_W-1];
-
-  assign result = (high_ones || high_zeros) ? rounded[OUT_W-1:0] :
-      {rounded[SUM_W-1], {(OUT_W - 1) {!rounded[SUM_W-1]}}};
+  end
 
 endmodule

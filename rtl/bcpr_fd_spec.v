@@ -42,7 +42,8 @@ module bcpr_fd_spec #(
   endfunction
 
   // WRITE ROUTING
-  // The pair order puts exactly one bin in every bank each cycle.
+  // The pair order puts exactly one bin in every bank each cycle, so each
+  // bank takes the address and data of the one source that selects it.
   reg     [            BANKS-1:0] bank_wr;
   reg     [BANKS*BANK_ADDR_W-1:0] bank_wr_addr;
   reg     [     BANKS*WORD_W-1:0] bank_wr_data;
@@ -50,6 +51,7 @@ module bcpr_fd_spec #(
   integer                         bank;
   integer                         source;
   reg     [            BIN_W-1:0] position;
+  reg                             hit;
   always @(*) begin
     bank_wr      = {BANKS{1'b0}};
     bank_wr_addr = {(BANKS * BANK_ADDR_W) {1'b0}};
@@ -57,11 +59,12 @@ module bcpr_fd_spec #(
     for (source = 0; source < BANKS; source = source + 1) begin
       position = reverse_bin(wr_bin[source*BIN_W+:BIN_W]);
       for (bank = 0; bank < BANKS; bank = bank + 1) begin
-        if (position[BANK_W-1:0] == bank[BANK_W-1:0]) begin
-          bank_wr[bank] = wr_en;
-          bank_wr_addr[bank*BANK_ADDR_W+:BANK_ADDR_W] = position[BIN_W-1:BANK_W];
-          bank_wr_data[bank*WORD_W+:WORD_W] = wr_data[source*WORD_W+:WORD_W];
-        end
+        hit = (position[BANK_W-1:0] == bank[BANK_W-1:0]);
+        bank_wr[bank] = bank_wr[bank] | (wr_en & hit);
+        bank_wr_addr[bank*BANK_ADDR_W+:BANK_ADDR_W] = bank_wr_addr[bank*BANK_ADDR_W+:BANK_ADDR_W] |
+            ({BANK_ADDR_W{hit}} & position[BIN_W-1:BANK_W]);
+        bank_wr_data[bank*WORD_W+:WORD_W] = bank_wr_data[bank*WORD_W+:WORD_W] |
+            ({WORD_W{hit}} & wr_data[source*WORD_W+:WORD_W]);
       end
     end
   end

@@ -4,270 +4,1045 @@
 module bcpr_sine_rom (
     input  wire        clk,
     input  wire [ 8:0] addr,
-    output reg  [14:0] value
+    output reg  [14:0] value,
+    output reg  [ 6:0] step    // T[j + 1] - T[j], zero at j = 256
 );
 
   // T[j] = round(16384 sin(pi j / 512)), j = 0 to 256
   always @(posedge clk) begin
     case (addr)
-      9'd0: value <= 15'd0;
-      9'd1: value <= 15'd101;
-      9'd2: value <= 15'd201;
-      9'd3: value <= 15'd302;
-      9'd4: value <= 15'd402;
-      9'd5: value <= 15'd503;
-      9'd6: value <= 15'd603;
-      9'd7: value <= 15'd704;
-      9'd8: value <= 15'd804;
-      9'd9: value <= 15'd904;
-      9'd10: value <= 15'd1005;
-      9'd11: value <= 15'd1105;
-      9'd12: value <= 15'd1205;
-      9'd13: value <= 15'd1306;
-      9'd14: value <= 15'd1406;
-      9'd15: value <= 15'd1506;
-      9'd16: value <= 15'd1606;
-      9'd17: value <= 15'd1706;
-      9'd18: value <= 15'd1806;
-      9'd19: value <= 15'd1906;
-      9'd20: value <= 15'd2006;
-      9'd21: value <= 15'd2105;
-      9'd22: value <= 15'd2205;
-      9'd23: value <= 15'd2305;
-      9'd24: value <= 15'd2404;
-      9'd25: value <= 15'd2503;
-      9'd26: value <= 15'd2603;
-      9'd27: value <= 15'd2702;
-      9'd28: value <= 15'd2801;
-      9'd29: value <= 15'd2900;
-      9'd30: value <= 15'd2999;
-      9'd31: value <= 15'd3098;
-      9'd32: value <= 15'd3196;
-      9'd33: value <= 15'd3295;
-      9'd34: value <= 15'd3393;
-      9'd35: value <= 15'd3492;
-      9'd36: value <= 15'd3590;
-      9'd37: value <= 15'd3688;
-      9'd38: value <= 15'd3786;
-      9'd39: value <= 15'd3883;
-      9'd40: value <= 15'd3981;
-      9'd41: value <= 15'd4078;
-      9'd42: value <= 15'd4176;
-      9'd43: value <= 15'd4273;
-      9'd44: value <= 15'd4370;
-      9'd45: value <= 15'd4467;
-      9'd46: value <= 15'd4563;
-      9'd47: value <= 15'd4660;
-      9'd48: value <= 15'd4756;
-      9'd49: value <= 15'd4852;
-      9'd50: value <= 15'd4948;
-      9'd51: value <= 15'd5044;
-      9'd52: value <= 15'd5139;
-      9'd53: value <= 15'd5235;
-      9'd54: value <= 15'd5330;
-      9'd55: value <= 15'd5425;
-      9'd56: value <= 15'd5520;
-      9'd57: value <= 15'd5614;
-      9'd58: value <= 15'd5708;
-      9'd59: value <= 15'd5803;
-      9'd60: value <= 15'd5897;
-      9'd61: value <= 15'd5990;
-      9'd62: value <= 15'd6084;
-      9'd63: value <= 15'd6177;
-      9'd64: value <= 15'd6270;
-      9'd65: value <= 15'd6363;
-      9'd66: value <= 15'd6455;
-      9'd67: value <= 15'd6547;
-      9'd68: value <= 15'd6639;
-      9'd69: value <= 15'd6731;
-      9'd70: value <= 15'd6823;
-      9'd71: value <= 15'd6914;
-      9'd72: value <= 15'd7005;
-      9'd73: value <= 15'd7096;
-      9'd74: value <= 15'd7186;
-      9'd75: value <= 15'd7276;
-      9'd76: value <= 15'd7366;
-      9'd77: value <= 15'd7456;
-      9'd78: value <= 15'd7545;
-      9'd79: value <= 15'd7635;
-      9'd80: value <= 15'd7723;
-      9'd81: value <= 15'd7812;
-      9'd82: value <= 15'd7900;
-      9'd83: value <= 15'd7988;
-      9'd84: value <= 15'd8076;
-      9'd85: value <= 15'd8163;
-      9'd86: value <= 15'd8250;
-      9'd87: value <= 15'd8337;
-      9'd88: value <= 15'd8423;
-      9'd89: value <= 15'd8509;
-      9'd90: value <= 15'd8595;
-      9'd91: value <= 15'd8680;
-      9'd92: value <= 15'd8765;
-      9'd93: value <= 15'd8850;
-      9'd94: value <= 15'd8935;
-      9'd95: value <= 15'd9019;
-      9'd96: value <= 15'd9102;
-      9'd97: value <= 15'd9186;
-      9'd98: value <= 15'd9269;
-      9'd99: value <= 15'd9352;
-      9'd100: value <= 15'd9434;
-      9'd101: value <= 15'd9516;
-      9'd102: value <= 15'd9598;
-      9'd103: value <= 15'd9679;
-      9'd104: value <= 15'd9760;
-      9'd105: value <= 15'd9841;
-      9'd106: value <= 15'd9921;
-      9'd107: value <= 15'd10001;
-      9'd108: value <= 15'd10080;
-      9'd109: value <= 15'd10159;
-      9'd110: value <= 15'd10238;
-      9'd111: value <= 15'd10316;
-      9'd112: value <= 15'd10394;
-      9'd113: value <= 15'd10471;
-      9'd114: value <= 15'd10549;
-      9'd115: value <= 15'd10625;
-      9'd116: value <= 15'd10702;
-      9'd117: value <= 15'd10778;
-      9'd118: value <= 15'd10853;
-      9'd119: value <= 15'd10928;
-      9'd120: value <= 15'd11003;
-      9'd121: value <= 15'd11077;
-      9'd122: value <= 15'd11151;
-      9'd123: value <= 15'd11224;
-      9'd124: value <= 15'd11297;
-      9'd125: value <= 15'd11370;
-      9'd126: value <= 15'd11442;
-      9'd127: value <= 15'd11514;
-      9'd128: value <= 15'd11585;
-      9'd129: value <= 15'd11656;
-      9'd130: value <= 15'd11727;
-      9'd131: value <= 15'd11797;
-      9'd132: value <= 15'd11866;
-      9'd133: value <= 15'd11935;
-      9'd134: value <= 15'd12004;
-      9'd135: value <= 15'd12072;
-      9'd136: value <= 15'd12140;
-      9'd137: value <= 15'd12207;
-      9'd138: value <= 15'd12274;
-      9'd139: value <= 15'd12340;
-      9'd140: value <= 15'd12406;
-      9'd141: value <= 15'd12472;
-      9'd142: value <= 15'd12537;
-      9'd143: value <= 15'd12601;
-      9'd144: value <= 15'd12665;
-      9'd145: value <= 15'd12729;
-      9'd146: value <= 15'd12792;
-      9'd147: value <= 15'd12854;
-      9'd148: value <= 15'd12916;
-      9'd149: value <= 15'd12978;
-      9'd150: value <= 15'd13039;
-      9'd151: value <= 15'd13100;
-      9'd152: value <= 15'd13160;
-      9'd153: value <= 15'd13219;
-      9'd154: value <= 15'd13279;
-      9'd155: value <= 15'd13337;
-      9'd156: value <= 15'd13395;
-      9'd157: value <= 15'd13453;
-      9'd158: value <= 15'd13510;
-      9'd159: value <= 15'd13567;
-      9'd160: value <= 15'd13623;
-      9'd161: value <= 15'd13678;
-      9'd162: value <= 15'd13733;
-      9'd163: value <= 15'd13788;
-      9'd164: value <= 15'd13842;
-      9'd165: value <= 15'd13896;
-      9'd166: value <= 15'd13949;
-      9'd167: value <= 15'd14001;
-      9'd168: value <= 15'd14053;
-      9'd169: value <= 15'd14104;
-      9'd170: value <= 15'd14155;
-      9'd171: value <= 15'd14206;
-      9'd172: value <= 15'd14256;
-      9'd173: value <= 15'd14305;
-      9'd174: value <= 15'd14354;
-      9'd175: value <= 15'd14402;
-      9'd176: value <= 15'd14449;
-      9'd177: value <= 15'd14497;
-      9'd178: value <= 15'd14543;
-      9'd179: value <= 15'd14589;
-      9'd180: value <= 15'd14635;
-      9'd181: value <= 15'd14680;
-      9'd182: value <= 15'd14724;
-      9'd183: value <= 15'd14768;
-      9'd184: value <= 15'd14811;
-      9'd185: value <= 15'd14854;
-      9'd186: value <= 15'd14896;
-      9'd187: value <= 15'd14937;
-      9'd188: value <= 15'd14978;
-      9'd189: value <= 15'd15019;
-      9'd190: value <= 15'd15059;
-      9'd191: value <= 15'd15098;
-      9'd192: value <= 15'd15137;
-      9'd193: value <= 15'd15175;
-      9'd194: value <= 15'd15213;
-      9'd195: value <= 15'd15250;
-      9'd196: value <= 15'd15286;
-      9'd197: value <= 15'd15322;
-      9'd198: value <= 15'd15357;
-      9'd199: value <= 15'd15392;
-      9'd200: value <= 15'd15426;
-      9'd201: value <= 15'd15460;
-      9'd202: value <= 15'd15493;
-      9'd203: value <= 15'd15525;
-      9'd204: value <= 15'd15557;
-      9'd205: value <= 15'd15588;
-      9'd206: value <= 15'd15619;
-      9'd207: value <= 15'd15649;
-      9'd208: value <= 15'd15679;
-      9'd209: value <= 15'd15707;
-      9'd210: value <= 15'd15736;
-      9'd211: value <= 15'd15763;
-      9'd212: value <= 15'd15791;
-      9'd213: value <= 15'd15817;
-      9'd214: value <= 15'd15843;
-      9'd215: value <= 15'd15868;
-      9'd216: value <= 15'd15893;
-      9'd217: value <= 15'd15917;
-      9'd218: value <= 15'd15941;
-      9'd219: value <= 15'd15964;
-      9'd220: value <= 15'd15986;
-      9'd221: value <= 15'd16008;
-      9'd222: value <= 15'd16029;
-      9'd223: value <= 15'd16049;
-      9'd224: value <= 15'd16069;
-      9'd225: value <= 15'd16088;
-      9'd226: value <= 15'd16107;
-      9'd227: value <= 15'd16125;
-      9'd228: value <= 15'd16143;
-      9'd229: value <= 15'd16160;
-      9'd230: value <= 15'd16176;
-      9'd231: value <= 15'd16192;
-      9'd232: value <= 15'd16207;
-      9'd233: value <= 15'd16221;
-      9'd234: value <= 15'd16235;
-      9'd235: value <= 15'd16248;
-      9'd236: value <= 15'd16261;
-      9'd237: value <= 15'd16273;
-      9'd238: value <= 15'd16284;
-      9'd239: value <= 15'd16295;
-      9'd240: value <= 15'd16305;
-      9'd241: value <= 15'd16315;
-      9'd242: value <= 15'd16324;
-      9'd243: value <= 15'd16332;
-      9'd244: value <= 15'd16340;
-      9'd245: value <= 15'd16347;
-      9'd246: value <= 15'd16353;
-      9'd247: value <= 15'd16359;
-      9'd248: value <= 15'd16364;
-      9'd249: value <= 15'd16369;
-      9'd250: value <= 15'd16373;
-      9'd251: value <= 15'd16376;
-      9'd252: value <= 15'd16379;
-      9'd253: value <= 15'd16381;
-      9'd254: value <= 15'd16383;
-      9'd255: value <= 15'd16384;
-      9'd256: value <= 15'd16384;
-      default: value <= 15'd0;
+      9'd0: begin
+        value <= 15'd0;
+        step  <= 7'd101;
+      end
+      9'd1: begin
+        value <= 15'd101;
+        step  <= 7'd100;
+      end
+      9'd2: begin
+        value <= 15'd201;
+        step  <= 7'd101;
+      end
+      9'd3: begin
+        value <= 15'd302;
+        step  <= 7'd100;
+      end
+      9'd4: begin
+        value <= 15'd402;
+        step  <= 7'd101;
+      end
+      9'd5: begin
+        value <= 15'd503;
+        step  <= 7'd100;
+      end
+      9'd6: begin
+        value <= 15'd603;
+        step  <= 7'd101;
+      end
+      9'd7: begin
+        value <= 15'd704;
+        step  <= 7'd100;
+      end
+      9'd8: begin
+        value <= 15'd804;
+        step  <= 7'd100;
+      end
+      9'd9: begin
+        value <= 15'd904;
+        step  <= 7'd101;
+      end
+      9'd10: begin
+        value <= 15'd1005;
+        step  <= 7'd100;
+      end
+      9'd11: begin
+        value <= 15'd1105;
+        step  <= 7'd100;
+      end
+      9'd12: begin
+        value <= 15'd1205;
+        step  <= 7'd101;
+      end
+      9'd13: begin
+        value <= 15'd1306;
+        step  <= 7'd100;
+      end
+      9'd14: begin
+        value <= 15'd1406;
+        step  <= 7'd100;
+      end
+      9'd15: begin
+        value <= 15'd1506;
+        step  <= 7'd100;
+      end
+      9'd16: begin
+        value <= 15'd1606;
+        step  <= 7'd100;
+      end
+      9'd17: begin
+        value <= 15'd1706;
+        step  <= 7'd100;
+      end
+      9'd18: begin
+        value <= 15'd1806;
+        step  <= 7'd100;
+      end
+      9'd19: begin
+        value <= 15'd1906;
+        step  <= 7'd100;
+      end
+      9'd20: begin
+        value <= 15'd2006;
+        step  <= 7'd99;
+      end
+      9'd21: begin
+        value <= 15'd2105;
+        step  <= 7'd100;
+      end
+      9'd22: begin
+        value <= 15'd2205;
+        step  <= 7'd100;
+      end
+      9'd23: begin
+        value <= 15'd2305;
+        step  <= 7'd99;
+      end
+      9'd24: begin
+        value <= 15'd2404;
+        step  <= 7'd99;
+      end
+      9'd25: begin
+        value <= 15'd2503;
+        step  <= 7'd100;
+      end
+      9'd26: begin
+        value <= 15'd2603;
+        step  <= 7'd99;
+      end
+      9'd27: begin
+        value <= 15'd2702;
+        step  <= 7'd99;
+      end
+      9'd28: begin
+        value <= 15'd2801;
+        step  <= 7'd99;
+      end
+      9'd29: begin
+        value <= 15'd2900;
+        step  <= 7'd99;
+      end
+      9'd30: begin
+        value <= 15'd2999;
+        step  <= 7'd99;
+      end
+      9'd31: begin
+        value <= 15'd3098;
+        step  <= 7'd98;
+      end
+      9'd32: begin
+        value <= 15'd3196;
+        step  <= 7'd99;
+      end
+      9'd33: begin
+        value <= 15'd3295;
+        step  <= 7'd98;
+      end
+      9'd34: begin
+        value <= 15'd3393;
+        step  <= 7'd99;
+      end
+      9'd35: begin
+        value <= 15'd3492;
+        step  <= 7'd98;
+      end
+      9'd36: begin
+        value <= 15'd3590;
+        step  <= 7'd98;
+      end
+      9'd37: begin
+        value <= 15'd3688;
+        step  <= 7'd98;
+      end
+      9'd38: begin
+        value <= 15'd3786;
+        step  <= 7'd97;
+      end
+      9'd39: begin
+        value <= 15'd3883;
+        step  <= 7'd98;
+      end
+      9'd40: begin
+        value <= 15'd3981;
+        step  <= 7'd97;
+      end
+      9'd41: begin
+        value <= 15'd4078;
+        step  <= 7'd98;
+      end
+      9'd42: begin
+        value <= 15'd4176;
+        step  <= 7'd97;
+      end
+      9'd43: begin
+        value <= 15'd4273;
+        step  <= 7'd97;
+      end
+      9'd44: begin
+        value <= 15'd4370;
+        step  <= 7'd97;
+      end
+      9'd45: begin
+        value <= 15'd4467;
+        step  <= 7'd96;
+      end
+      9'd46: begin
+        value <= 15'd4563;
+        step  <= 7'd97;
+      end
+      9'd47: begin
+        value <= 15'd4660;
+        step  <= 7'd96;
+      end
+      9'd48: begin
+        value <= 15'd4756;
+        step  <= 7'd96;
+      end
+      9'd49: begin
+        value <= 15'd4852;
+        step  <= 7'd96;
+      end
+      9'd50: begin
+        value <= 15'd4948;
+        step  <= 7'd96;
+      end
+      9'd51: begin
+        value <= 15'd5044;
+        step  <= 7'd95;
+      end
+      9'd52: begin
+        value <= 15'd5139;
+        step  <= 7'd96;
+      end
+      9'd53: begin
+        value <= 15'd5235;
+        step  <= 7'd95;
+      end
+      9'd54: begin
+        value <= 15'd5330;
+        step  <= 7'd95;
+      end
+      9'd55: begin
+        value <= 15'd5425;
+        step  <= 7'd95;
+      end
+      9'd56: begin
+        value <= 15'd5520;
+        step  <= 7'd94;
+      end
+      9'd57: begin
+        value <= 15'd5614;
+        step  <= 7'd94;
+      end
+      9'd58: begin
+        value <= 15'd5708;
+        step  <= 7'd95;
+      end
+      9'd59: begin
+        value <= 15'd5803;
+        step  <= 7'd94;
+      end
+      9'd60: begin
+        value <= 15'd5897;
+        step  <= 7'd93;
+      end
+      9'd61: begin
+        value <= 15'd5990;
+        step  <= 7'd94;
+      end
+      9'd62: begin
+        value <= 15'd6084;
+        step  <= 7'd93;
+      end
+      9'd63: begin
+        value <= 15'd6177;
+        step  <= 7'd93;
+      end
+      9'd64: begin
+        value <= 15'd6270;
+        step  <= 7'd93;
+      end
+      9'd65: begin
+        value <= 15'd6363;
+        step  <= 7'd92;
+      end
+      9'd66: begin
+        value <= 15'd6455;
+        step  <= 7'd92;
+      end
+      9'd67: begin
+        value <= 15'd6547;
+        step  <= 7'd92;
+      end
+      9'd68: begin
+        value <= 15'd6639;
+        step  <= 7'd92;
+      end
+      9'd69: begin
+        value <= 15'd6731;
+        step  <= 7'd92;
+      end
+      9'd70: begin
+        value <= 15'd6823;
+        step  <= 7'd91;
+      end
+      9'd71: begin
+        value <= 15'd6914;
+        step  <= 7'd91;
+      end
+      9'd72: begin
+        value <= 15'd7005;
+        step  <= 7'd91;
+      end
+      9'd73: begin
+        value <= 15'd7096;
+        step  <= 7'd90;
+      end
+      9'd74: begin
+        value <= 15'd7186;
+        step  <= 7'd90;
+      end
+      9'd75: begin
+        value <= 15'd7276;
+        step  <= 7'd90;
+      end
+      9'd76: begin
+        value <= 15'd7366;
+        step  <= 7'd90;
+      end
+      9'd77: begin
+        value <= 15'd7456;
+        step  <= 7'd89;
+      end
+      9'd78: begin
+        value <= 15'd7545;
+        step  <= 7'd90;
+      end
+      9'd79: begin
+        value <= 15'd7635;
+        step  <= 7'd88;
+      end
+      9'd80: begin
+        value <= 15'd7723;
+        step  <= 7'd89;
+      end
+      9'd81: begin
+        value <= 15'd7812;
+        step  <= 7'd88;
+      end
+      9'd82: begin
+        value <= 15'd7900;
+        step  <= 7'd88;
+      end
+      9'd83: begin
+        value <= 15'd7988;
+        step  <= 7'd88;
+      end
+      9'd84: begin
+        value <= 15'd8076;
+        step  <= 7'd87;
+      end
+      9'd85: begin
+        value <= 15'd8163;
+        step  <= 7'd87;
+      end
+      9'd86: begin
+        value <= 15'd8250;
+        step  <= 7'd87;
+      end
+      9'd87: begin
+        value <= 15'd8337;
+        step  <= 7'd86;
+      end
+      9'd88: begin
+        value <= 15'd8423;
+        step  <= 7'd86;
+      end
+      9'd89: begin
+        value <= 15'd8509;
+        step  <= 7'd86;
+      end
+      9'd90: begin
+        value <= 15'd8595;
+        step  <= 7'd85;
+      end
+      9'd91: begin
+        value <= 15'd8680;
+        step  <= 7'd85;
+      end
+      9'd92: begin
+        value <= 15'd8765;
+        step  <= 7'd85;
+      end
+      9'd93: begin
+        value <= 15'd8850;
+        step  <= 7'd85;
+      end
+      9'd94: begin
+        value <= 15'd8935;
+        step  <= 7'd84;
+      end
+      9'd95: begin
+        value <= 15'd9019;
+        step  <= 7'd83;
+      end
+      9'd96: begin
+        value <= 15'd9102;
+        step  <= 7'd84;
+      end
+      9'd97: begin
+        value <= 15'd9186;
+        step  <= 7'd83;
+      end
+      9'd98: begin
+        value <= 15'd9269;
+        step  <= 7'd83;
+      end
+      9'd99: begin
+        value <= 15'd9352;
+        step  <= 7'd82;
+      end
+      9'd100: begin
+        value <= 15'd9434;
+        step  <= 7'd82;
+      end
+      9'd101: begin
+        value <= 15'd9516;
+        step  <= 7'd82;
+      end
+      9'd102: begin
+        value <= 15'd9598;
+        step  <= 7'd81;
+      end
+      9'd103: begin
+        value <= 15'd9679;
+        step  <= 7'd81;
+      end
+      9'd104: begin
+        value <= 15'd9760;
+        step  <= 7'd81;
+      end
+      9'd105: begin
+        value <= 15'd9841;
+        step  <= 7'd80;
+      end
+      9'd106: begin
+        value <= 15'd9921;
+        step  <= 7'd80;
+      end
+      9'd107: begin
+        value <= 15'd10001;
+        step  <= 7'd79;
+      end
+      9'd108: begin
+        value <= 15'd10080;
+        step  <= 7'd79;
+      end
+      9'd109: begin
+        value <= 15'd10159;
+        step  <= 7'd79;
+      end
+      9'd110: begin
+        value <= 15'd10238;
+        step  <= 7'd78;
+      end
+      9'd111: begin
+        value <= 15'd10316;
+        step  <= 7'd78;
+      end
+      9'd112: begin
+        value <= 15'd10394;
+        step  <= 7'd77;
+      end
+      9'd113: begin
+        value <= 15'd10471;
+        step  <= 7'd78;
+      end
+      9'd114: begin
+        value <= 15'd10549;
+        step  <= 7'd76;
+      end
+      9'd115: begin
+        value <= 15'd10625;
+        step  <= 7'd77;
+      end
+      9'd116: begin
+        value <= 15'd10702;
+        step  <= 7'd76;
+      end
+      9'd117: begin
+        value <= 15'd10778;
+        step  <= 7'd75;
+      end
+      9'd118: begin
+        value <= 15'd10853;
+        step  <= 7'd75;
+      end
+      9'd119: begin
+        value <= 15'd10928;
+        step  <= 7'd75;
+      end
+      9'd120: begin
+        value <= 15'd11003;
+        step  <= 7'd74;
+      end
+      9'd121: begin
+        value <= 15'd11077;
+        step  <= 7'd74;
+      end
+      9'd122: begin
+        value <= 15'd11151;
+        step  <= 7'd73;
+      end
+      9'd123: begin
+        value <= 15'd11224;
+        step  <= 7'd73;
+      end
+      9'd124: begin
+        value <= 15'd11297;
+        step  <= 7'd73;
+      end
+      9'd125: begin
+        value <= 15'd11370;
+        step  <= 7'd72;
+      end
+      9'd126: begin
+        value <= 15'd11442;
+        step  <= 7'd72;
+      end
+      9'd127: begin
+        value <= 15'd11514;
+        step  <= 7'd71;
+      end
+      9'd128: begin
+        value <= 15'd11585;
+        step  <= 7'd71;
+      end
+      9'd129: begin
+        value <= 15'd11656;
+        step  <= 7'd71;
+      end
+      9'd130: begin
+        value <= 15'd11727;
+        step  <= 7'd70;
+      end
+      9'd131: begin
+        value <= 15'd11797;
+        step  <= 7'd69;
+      end
+      9'd132: begin
+        value <= 15'd11866;
+        step  <= 7'd69;
+      end
+      9'd133: begin
+        value <= 15'd11935;
+        step  <= 7'd69;
+      end
+      9'd134: begin
+        value <= 15'd12004;
+        step  <= 7'd68;
+      end
+      9'd135: begin
+        value <= 15'd12072;
+        step  <= 7'd68;
+      end
+      9'd136: begin
+        value <= 15'd12140;
+        step  <= 7'd67;
+      end
+      9'd137: begin
+        value <= 15'd12207;
+        step  <= 7'd67;
+      end
+      9'd138: begin
+        value <= 15'd12274;
+        step  <= 7'd66;
+      end
+      9'd139: begin
+        value <= 15'd12340;
+        step  <= 7'd66;
+      end
+      9'd140: begin
+        value <= 15'd12406;
+        step  <= 7'd66;
+      end
+      9'd141: begin
+        value <= 15'd12472;
+        step  <= 7'd65;
+      end
+      9'd142: begin
+        value <= 15'd12537;
+        step  <= 7'd64;
+      end
+      9'd143: begin
+        value <= 15'd12601;
+        step  <= 7'd64;
+      end
+      9'd144: begin
+        value <= 15'd12665;
+        step  <= 7'd64;
+      end
+      9'd145: begin
+        value <= 15'd12729;
+        step  <= 7'd63;
+      end
+      9'd146: begin
+        value <= 15'd12792;
+        step  <= 7'd62;
+      end
+      9'd147: begin
+        value <= 15'd12854;
+        step  <= 7'd62;
+      end
+      9'd148: begin
+        value <= 15'd12916;
+        step  <= 7'd62;
+      end
+      9'd149: begin
+        value <= 15'd12978;
+        step  <= 7'd61;
+      end
+      9'd150: begin
+        value <= 15'd13039;
+        step  <= 7'd61;
+      end
+      9'd151: begin
+        value <= 15'd13100;
+        step  <= 7'd60;
+      end
+      9'd152: begin
+        value <= 15'd13160;
+        step  <= 7'd59;
+      end
+      9'd153: begin
+        value <= 15'd13219;
+        step  <= 7'd60;
+      end
+      9'd154: begin
+        value <= 15'd13279;
+        step  <= 7'd58;
+      end
+      9'd155: begin
+        value <= 15'd13337;
+        step  <= 7'd58;
+      end
+      9'd156: begin
+        value <= 15'd13395;
+        step  <= 7'd58;
+      end
+      9'd157: begin
+        value <= 15'd13453;
+        step  <= 7'd57;
+      end
+      9'd158: begin
+        value <= 15'd13510;
+        step  <= 7'd57;
+      end
+      9'd159: begin
+        value <= 15'd13567;
+        step  <= 7'd56;
+      end
+      9'd160: begin
+        value <= 15'd13623;
+        step  <= 7'd55;
+      end
+      9'd161: begin
+        value <= 15'd13678;
+        step  <= 7'd55;
+      end
+      9'd162: begin
+        value <= 15'd13733;
+        step  <= 7'd55;
+      end
+      9'd163: begin
+        value <= 15'd13788;
+        step  <= 7'd54;
+      end
+      9'd164: begin
+        value <= 15'd13842;
+        step  <= 7'd54;
+      end
+      9'd165: begin
+        value <= 15'd13896;
+        step  <= 7'd53;
+      end
+      9'd166: begin
+        value <= 15'd13949;
+        step  <= 7'd52;
+      end
+      9'd167: begin
+        value <= 15'd14001;
+        step  <= 7'd52;
+      end
+      9'd168: begin
+        value <= 15'd14053;
+        step  <= 7'd51;
+      end
+      9'd169: begin
+        value <= 15'd14104;
+        step  <= 7'd51;
+      end
+      9'd170: begin
+        value <= 15'd14155;
+        step  <= 7'd51;
+      end
+      9'd171: begin
+        value <= 15'd14206;
+        step  <= 7'd50;
+      end
+      9'd172: begin
+        value <= 15'd14256;
+        step  <= 7'd49;
+      end
+      9'd173: begin
+        value <= 15'd14305;
+        step  <= 7'd49;
+      end
+      9'd174: begin
+        value <= 15'd14354;
+        step  <= 7'd48;
+      end
+      9'd175: begin
+        value <= 15'd14402;
+        step  <= 7'd47;
+      end
+      9'd176: begin
+        value <= 15'd14449;
+        step  <= 7'd48;
+      end
+      9'd177: begin
+        value <= 15'd14497;
+        step  <= 7'd46;
+      end
+      9'd178: begin
+        value <= 15'd14543;
+        step  <= 7'd46;
+      end
+      9'd179: begin
+        value <= 15'd14589;
+        step  <= 7'd46;
+      end
+      9'd180: begin
+        value <= 15'd14635;
+        step  <= 7'd45;
+      end
+      9'd181: begin
+        value <= 15'd14680;
+        step  <= 7'd44;
+      end
+      9'd182: begin
+        value <= 15'd14724;
+        step  <= 7'd44;
+      end
+      9'd183: begin
+        value <= 15'd14768;
+        step  <= 7'd43;
+      end
+      9'd184: begin
+        value <= 15'd14811;
+        step  <= 7'd43;
+      end
+      9'd185: begin
+        value <= 15'd14854;
+        step  <= 7'd42;
+      end
+      9'd186: begin
+        value <= 15'd14896;
+        step  <= 7'd41;
+      end
+      9'd187: begin
+        value <= 15'd14937;
+        step  <= 7'd41;
+      end
+      9'd188: begin
+        value <= 15'd14978;
+        step  <= 7'd41;
+      end
+      9'd189: begin
+        value <= 15'd15019;
+        step  <= 7'd40;
+      end
+      9'd190: begin
+        value <= 15'd15059;
+        step  <= 7'd39;
+      end
+      9'd191: begin
+        value <= 15'd15098;
+        step  <= 7'd39;
+      end
+      9'd192: begin
+        value <= 15'd15137;
+        step  <= 7'd38;
+      end
+      9'd193: begin
+        value <= 15'd15175;
+        step  <= 7'd38;
+      end
+      9'd194: begin
+        value <= 15'd15213;
+        step  <= 7'd37;
+      end
+      9'd195: begin
+        value <= 15'd15250;
+        step  <= 7'd36;
+      end
+      9'd196: begin
+        value <= 15'd15286;
+        step  <= 7'd36;
+      end
+      9'd197: begin
+        value <= 15'd15322;
+        step  <= 7'd35;
+      end
+      9'd198: begin
+        value <= 15'd15357;
+        step  <= 7'd35;
+      end
+      9'd199: begin
+        value <= 15'd15392;
+        step  <= 7'd34;
+      end
+      9'd200: begin
+        value <= 15'd15426;
+        step  <= 7'd34;
+      end
+      9'd201: begin
+        value <= 15'd15460;
+        step  <= 7'd33;
+      end
+      9'd202: begin
+        value <= 15'd15493;
+        step  <= 7'd32;
+      end
+      9'd203: begin
+        value <= 15'd15525;
+        step  <= 7'd32;
+      end
+      9'd204: begin
+        value <= 15'd15557;
+        step  <= 7'd31;
+      end
+      9'd205: begin
+        value <= 15'd15588;
+        step  <= 7'd31;
+      end
+      9'd206: begin
+        value <= 15'd15619;
+        step  <= 7'd30;
+      end
+      9'd207: begin
+        value <= 15'd15649;
+        step  <= 7'd30;
+      end
+      9'd208: begin
+        value <= 15'd15679;
+        step  <= 7'd28;
+      end
+      9'd209: begin
+        value <= 15'd15707;
+        step  <= 7'd29;
+      end
+      9'd210: begin
+        value <= 15'd15736;
+        step  <= 7'd27;
+      end
+      9'd211: begin
+        value <= 15'd15763;
+        step  <= 7'd28;
+      end
+      9'd212: begin
+        value <= 15'd15791;
+        step  <= 7'd26;
+      end
+      9'd213: begin
+        value <= 15'd15817;
+        step  <= 7'd26;
+      end
+      9'd214: begin
+        value <= 15'd15843;
+        step  <= 7'd25;
+      end
+      9'd215: begin
+        value <= 15'd15868;
+        step  <= 7'd25;
+      end
+      9'd216: begin
+        value <= 15'd15893;
+        step  <= 7'd24;
+      end
+      9'd217: begin
+        value <= 15'd15917;
+        step  <= 7'd24;
+      end
+      9'd218: begin
+        value <= 15'd15941;
+        step  <= 7'd23;
+      end
+      9'd219: begin
+        value <= 15'd15964;
+        step  <= 7'd22;
+      end
+      9'd220: begin
+        value <= 15'd15986;
+        step  <= 7'd22;
+      end
+      9'd221: begin
+        value <= 15'd16008;
+        step  <= 7'd21;
+      end
+      9'd222: begin
+        value <= 15'd16029;
+        step  <= 7'd20;
+      end
+      9'd223: begin
+        value <= 15'd16049;
+        step  <= 7'd20;
+      end
+      9'd224: begin
+        value <= 15'd16069;
+        step  <= 7'd19;
+      end
+      9'd225: begin
+        value <= 15'd16088;
+        step  <= 7'd19;
+      end
+      9'd226: begin
+        value <= 15'd16107;
+        step  <= 7'd18;
+      end
+      9'd227: begin
+        value <= 15'd16125;
+        step  <= 7'd18;
+      end
+      9'd228: begin
+        value <= 15'd16143;
+        step  <= 7'd17;
+      end
+      9'd229: begin
+        value <= 15'd16160;
+        step  <= 7'd16;
+      end
+      9'd230: begin
+        value <= 15'd16176;
+        step  <= 7'd16;
+      end
+      9'd231: begin
+        value <= 15'd16192;
+        step  <= 7'd15;
+      end
+      9'd232: begin
+        value <= 15'd16207;
+        step  <= 7'd14;
+      end
+      9'd233: begin
+        value <= 15'd16221;
+        step  <= 7'd14;
+      end
+      9'd234: begin
+        value <= 15'd16235;
+        step  <= 7'd13;
+      end
+      9'd235: begin
+        value <= 15'd16248;
+        step  <= 7'd13;
+      end
+      9'd236: begin
+        value <= 15'd16261;
+        step  <= 7'd12;
+      end
+      9'd237: begin
+        value <= 15'd16273;
+        step  <= 7'd11;
+      end
+      9'd238: begin
+        value <= 15'd16284;
+        step  <= 7'd11;
+      end
+      9'd239: begin
+        value <= 15'd16295;
+        step  <= 7'd10;
+      end
+      9'd240: begin
+        value <= 15'd16305;
+        step  <= 7'd10;
+      end
+      9'd241: begin
+        value <= 15'd16315;
+        step  <= 7'd9;
+      end
+      9'd242: begin
+        value <= 15'd16324;
+        step  <= 7'd8;
+      end
+      9'd243: begin
+        value <= 15'd16332;
+        step  <= 7'd8;
+      end
+      9'd244: begin
+        value <= 15'd16340;
+        step  <= 7'd7;
+      end
+      9'd245: begin
+        value <= 15'd16347;
+        step  <= 7'd6;
+      end
+      9'd246: begin
+        value <= 15'd16353;
+        step  <= 7'd6;
+      end
+      9'd247: begin
+        value <= 15'd16359;
+        step  <= 7'd5;
+      end
+      9'd248: begin
+        value <= 15'd16364;
+        step  <= 7'd5;
+      end
+      9'd249: begin
+        value <= 15'd16369;
+        step  <= 7'd4;
+      end
+      9'd250: begin
+        value <= 15'd16373;
+        step  <= 7'd3;
+      end
+      9'd251: begin
+        value <= 15'd16376;
+        step  <= 7'd3;
+      end
+      9'd252: begin
+        value <= 15'd16379;
+        step  <= 7'd2;
+      end
+      9'd253: begin
+        value <= 15'd16381;
+        step  <= 7'd2;
+      end
+      9'd254: begin
+        value <= 15'd16383;
+        step  <= 7'd1;
+      end
+      9'd255: begin
+        value <= 15'd16384;
+        step  <= 7'd0;
+      end
+      9'd256: begin
+        value <= 15'd16384;
+        step  <= 7'd0;
+      end
+      default: begin
+        value <= 15'd0;
+        step  <= 7'd0;
+      end
     endcase
   end
 

@@ -9,7 +9,7 @@ status=0
 
 sources=(
   rtl/bcpr_ram_sp.v rtl/bcpr_fifo_pr.v rtl/bcpr_twiddle_rom.v
-  rtl/bcpr_fd_round.v rtl/bcpr_fd_pair.v rtl/bcpr_fd_ctable.v rtl/bcpr_fd_unpack.v
+  rtl/bcpr_fd_csa.v rtl/bcpr_fd_round.v rtl/bcpr_fd_pair.v rtl/bcpr_fd_ctable.v rtl/bcpr_fd_unpack.v
   rtl/bcpr_fd_mac.v rtl/bcpr_fd_shift.v rtl/bcpr_fd_repack.v rtl/bcpr_fd_spec.v
   rtl/bcpr_fd_mimo.v
   dv/bind/bcpr_fifo_pr_checker.sv dv/bind/bcpr_fd_mimo_checker.sv

@@ -3,9 +3,9 @@
 
 module tb_theta_rot;
 
-  localparam int VECTORS = 8 * 4096;
-  localparam int COS_LATENCY = 6;  // angle on the input to cos_out
-  localparam int Y_LATENCY = COS_LATENCY + 3;
+  localparam int VECTORS = 12 * 4096;
+  localparam int COS_LATENCY = 5;  // angle on the input to cos_out
+  localparam int Y_LATENCY = COS_LATENCY + 4;
 
   logic clk = 1'b0;
   always #1.125 clk = ~clk;
@@ -56,13 +56,13 @@ module tb_theta_rot;
   end
 
   // STIMULUS
-  // Sample i is driven one cycle before its cosine lands at the multiplier.
+  // Sample i is driven in the cycle its cosine and sine reach the rotation.
   int cycle = 0;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     angle <= (cycle < VECTORS) ? vec_angle[cycle] : 12'd0;
-    x_data <= (cycle >= COS_LATENCY - 1 && cycle - (COS_LATENCY - 1) < VECTORS) ?
-        vec_x[cycle-(COS_LATENCY-1)] : 20'd0;
+    x_data <= (cycle >= COS_LATENCY && cycle - COS_LATENCY < VECTORS) ? vec_x[cycle-COS_LATENCY] :
+        20'd0;
   end
 
   // CHECKS

@@ -126,8 +126,9 @@ module bcpr_fd_shift #(
 
       // PARTIAL PRODUCTS
       // A full product does not fit the cycle, so every t operand is split
-      // into an unsigned low part and a signed high part. The high product of
-      // t_re + t_im fills the sum exactly, so its sign bit is the one repeated.
+      // into an unsigned low part and a signed high part. The high products
+      // are sign-extended from their second bit down, because the one of
+      // t_re + t_im fills the whole sum width once it is shifted.
       wire signed [LOW_W:0] sum_low = {1'b0, t_sum_reg[LOW_W-1:0]};
       wire signed [TSUM_W-LOW_W-1:0] sum_high = t_sum_reg[TSUM_W-1:LOW_W];
       wire signed [LOW_W:0] real_low = {1'b0, t_real_reg[LOW_W-1:0]};

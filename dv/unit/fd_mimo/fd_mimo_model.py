@@ -127,6 +127,25 @@ def spectrum_extreme(rng):
     return rng.choice([lo, hi, lo + 1, hi - 1, 0, 1, -1], size=(N, 2))
 
 
+def spectrum_corner(rng):
+    """Bin pairs that drive one unpacked spectrum to its most negative or most positive codes.
+
+    A pair (k, N - k) either gives A = (lo, lo) and B = (0, 0), B = (lo, lo) and
+    A = (0, 0), or A = (hi + 1, hi + 1), or random corner codes.
+    """
+    lo, hi = -(1 << (FFT_W - 1)), (1 << (FFT_W - 1)) - 1
+    z = rng.choice([lo, hi], size=(N, 2))
+    k = np.arange(1, HALF)
+    pattern = rng.integers(0, 4, size=k.size)
+    a_low = k[pattern == 0]
+    z[a_low, 0], z[N - a_low, 0], z[a_low, 1], z[N - a_low, 1] = lo, lo, lo, hi
+    b_low = k[pattern == 1]
+    z[b_low, 1], z[N - b_low, 1], z[N - b_low, 0], z[b_low, 0] = lo, lo, lo, hi
+    a_high = k[pattern == 2]
+    z[a_high, 0], z[N - a_high, 0], z[a_high, 1], z[N - a_high, 1] = hi, hi, hi, lo
+    return z
+
+
 def spectra_packed(rng):
     """Z0, Z1 as a forward FFT of two-for-one packed intensities would give them."""
     intensity = rng.integers(0, 32767, size=(4, N), endpoint=True)
@@ -153,6 +172,14 @@ def coefficients(rng, mode):
         imag = rng.integers(-32768, 32767, size=(HALF, 4, 4), endpoint=True)
         real[::7] >>= 6
         imag[::7] >>= 6
+        # Largest codes, so that c_re + c_im reaches -65,536 and 65,534, on
+        # every fifth row and on the rows where m = 1, 2 or 2,047 puts the
+        # linear phase on a quadrant boundary
+        corner = np.zeros(HALF, dtype=bool)
+        corner[2::5] = True
+        corner[[0, 1, 255, 256, 257, 511, 512, 513, 767, 768, 769, 1023]] = True
+        real[corner] = rng.choice([-32768, 32767], size=(int(corner.sum()), 4, 4))
+        imag[corner] = rng.choice([-32768, 32767], size=(int(corner.sum()), 4, 4))
     return real.astype(np.int64), imag.astype(np.int64)
 
 
@@ -209,7 +236,10 @@ def main():
         updated_real[row, s, t] = real - 0x10000 if real & 0x8000 else real
         updated_imag[row, s, t] = imag - 0x10000 if imag & 0x8000 else imag
 
-    # Segments: (spectra, bank, m, gap percent, idle cycles before)
+    # Segments: (spectra, bank, m, gap percent, idle cycles before). Bank 0
+    # runs first, then bank 1 from BANK1_FIRST, then bank 0 again from
+    # BANK0_AGAIN. The corner segments meet the largest C codes of bank 1
+    # with the linear phase on and beside each quadrant boundary.
     plan = [
         ("random", 0, 250, 0, 0),
         ("packed", 0, 1797 - 1547, 0, 0),
@@ -217,6 +247,10 @@ def main():
         ("random", 1, 0, 0, 40),
         ("packed", 1, 2047, 10, 0),
         ("random", 1, 517, 0, 0),
+        ("corner", 1, 1, 0, 0),
+        ("corner", 1, 2047, 0, 0),
+        ("corner", 1, 2, 0, 0),
+        ("corner", 1, 1024, 0, 0),
         ("packed", 0, 1024, 0, 0),
         ("random", 0, 333, 0, 0),
         ("packed", 0, 4, 0, 0),
@@ -229,6 +263,8 @@ def main():
             z0, z1 = spectrum_random(rng, scale), spectrum_random(rng, scale)
         elif kind == "extreme":
             z0, z1 = spectrum_extreme(rng), spectrum_extreme(rng)
+        elif kind == "corner":
+            z0, z1 = spectrum_corner(rng), spectrum_corner(rng)
         else:
             z0, z1 = spectra_packed(rng)
         c_real, c_imag = tables[bank]
@@ -257,6 +293,12 @@ def main():
               [(int(i) << 32) | int(v) for i, v in zip(update_index, update_value)], 46)
     with open(os.path.join(args.out, "count.vh"), "w") as handle:
         handle.write("`define TB_SEGMENTS %d\n`define TB_UPDATES %d\n" % (len(plan), update_index.size))
+        banks = [entry[1] for entry in plan]
+        bank1_first = banks.index(1)
+        bank0_again = bank1_first + banks[bank1_first:].index(0)
+        if 1 in banks[bank0_again:]:
+            raise ValueError("bank 1 segments must be consecutive")
+        handle.write("`define TB_BANK1_FIRST %d\n`define TB_BANK0_AGAIN %d\n" % (bank1_first, bank0_again))
 
 
 if __name__ == "__main__":

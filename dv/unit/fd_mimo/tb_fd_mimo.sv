@@ -13,6 +13,8 @@ module tb_fd_mimo;
   localparam integer BEATS = `BCPR_NFFT / LANES;
   localparam integer SEGMENTS = `TB_SEGMENTS;
   localparam integer UPDATES = `TB_UPDATES;
+  localparam integer BANK1_FIRST = `TB_BANK1_FIRST;  // segments from here read bank 1
+  localparam integer BANK0_AGAIN = `TB_BANK0_AGAIN;  // and from here bank 0 again
   localparam integer WORDS = 1024 * 16;
   localparam integer BIN_BEAT_W = LANES * 2 * `BCPR_FFT_W;
   localparam integer SPEC_BEAT_W = LANES * 2 * `BCPR_IFFT_W;
@@ -131,7 +133,7 @@ module tb_fd_mimo;
   // SEGMENT SOURCE
   int last_cycle[SEGMENTS];
   int done_cycle[SEGMENTS];
-  bit bank0_free = 1'b0;  // bank 0 tables checked, segment 6 may start
+  bit bank0_free = 1'b0;  // bank 0 tables checked, BANK0_AGAIN may start
   bit updates_done = 1'b0;
 
   int sent_queue[$];  // segments whose last beat went out, oldest first
@@ -254,13 +256,13 @@ module tb_fd_mimo;
     fork
       begin
         for (int number = 0; number < SEGMENTS; number++) begin
-          if (number == 3) wait (updates_done);
-          if (number == 6) wait (bank0_free);
+          if (number == BANK1_FIRST) wait (updates_done);
+          if (number == BANK0_AGAIN) wait (bank0_free);
           send_segment(number);
         end
       end
       begin
-        // Bank 1 rewritten while segments 0 to 2 read bank 0
+        // Bank 1 rewritten while the first segments read bank 0
         tbl_bank <= 1'b1;
         wait (bin_valid);
         for (int index = 0; index < UPDATES; index++) begin
@@ -271,8 +273,8 @@ module tb_fd_mimo;
           table_check(int'(update[index][45:32]), update[index][31:0]);
         end
         updates_done = 1'b1;
-        // Bank 0 read back while segments 3 to 5 read bank 1
-        wait (done_count == 3);
+        // Bank 0 read back while the bank 1 segments run
+        wait (done_count == BANK1_FIRST);
         tbl_bank <= 1'b0;
         @(posedge clk);
         for (int probe = 0; probe < 64; probe++) begin
@@ -280,7 +282,7 @@ module tb_fd_mimo;
           table_check(index, table0[index]);
         end
         bank0_free = 1'b1;
-        wait (done_count == 6);
+        wait (done_count == BANK0_AGAIN);
         tbl_bank <= 1'b1;
         @(posedge clk);
         for (int index = 0; index < UPDATES; index++) begin

@@ -249,7 +249,7 @@ their last output.
    * - last input beat to last bin (bcpr_int_fft)
      - 555
    * - last bin to spectrum slot complete (bcpr_fd_mimo)
-     - at most 153
+     - at most 152
    * - slot complete to first theta written (bcpr_theta)
      - 569
    * - stage-2 start to first y beat (bcpr_theta)
@@ -271,3 +271,111 @@ stage holds one multiply or one carry-propagate add (1.5 ns and 1.1 ns at the
 slow corner against a 2.25 ns clock). Longer sums are carry-save trees that
 end in one carry-propagate add, and a pre-add before a multiply has its own
 stage.
+
+MIMO product and linear phase
+-----------------------------
+
+Every complex product in bcpr_fd_mimo takes three real multiplications and
+gives exactly the value of the four-multiplication form. For a C entry
+(c_re, c_im) and a spectrum value F = (f_re, f_im) the MAC forms
+
+- k1 = f_re (c_re + c_im), k2 = c_im (f_re + f_im), k3 = c_re (f_im - f_re)
+- real part k1 - k2, imaginary part k1 + k3
+
+and sums the four inputs of an output before one rounding. The C table holds
+c_re, c_im and c_re + c_im in each 49-bit entry, so a row of 16 entries is 784
+bits. The table port computes the sum from the APB word when it writes the
+entry, and a read returns the two halves, so the APB reads back exactly the
+word written.
+
+Row 0 carries the real coefficients of bins 0 and 1,024. It is stored with
+c1024 in the c_re slot, c0 in the c_im slot and a zero sum, and the table
+port swaps the halves back on a read. For these bins the spectrum pre-adds
+give -F(0) in place of f_re + f_im and F(1,024) in place of f_im - f_re, so
+the same products yield c0 F(0) in the real part and c1024 F(1,024) in the
+imaginary part.
+
+The spectrum pre-adds sit in the MAC's input register stage and are shared by
+the outputs of a lane. A 17 by 20 bit product does not fit the cycle, so each
+spectrum operand is split into an unsigned 10-bit low part and a signed high
+part. The 16 partial products of a component (and a constant for the inverted
+terms of the real part) are reduced by a carry-save tree, and
+``bcpr_fd_round`` ends the sum in two cycles: the low half is added with half
+an output step, then the high half is added, an odd quotient is made even on
+a tie and the result is saturated.
+
+The linear phase multiplies T_s by E(k m mod 2,048) in the cmul3 form, with
+T_re + T_im as the pre-add and the twiddle ROM's sum and difference giving
+e_re + e_im and e_im - e_re. The ROM is read in quadrant 3, where no value is
+negated, and the quadrant is folded in after its register. Bin 0 reads
+E(0) = (16,384, 0). The negation of bin 1,024 for odd m is done by the repack
+adders, so the linear phase has no special case. Each t operand is split
+into 12-bit halves for the same reason as in the MAC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage after the pair register
+     - MAC
+     - Linear phase
+   * - 1
+     - C row and F
+     -
+   * - 2
+     - spectrum pre-adds
+     -
+   * - 3
+     - partial products
+     -
+   * - 4
+     - carry-save sum
+     - index k m
+   * - 5
+     - low add
+     - ROM address
+   * - 6
+     - T
+     - ROM read
+   * - 7
+     -
+     - T pre-add, folded E
+   * - 8
+     -
+     - partial products
+   * - 9
+     -
+     - carry-save sum
+   * - 10
+     -
+     - low add
+   * - 11
+     -
+     - T'
+
+Repacking takes stages 12 and 13, and the slot RAMs are written at stage 14.
+
+At LANES 4 the unit performs 96 real multiplications per cycle for the MIMO
+product (two bins, 16 complex products each) and 24 for the linear phase
+(eight complex products), split into 192 and 48 partial products. The index
+k m adds two 10 by 11 bit products that keep only 11 bits.
+
+Stage-1 rotation
+----------------
+
+``bcpr_theta_sincos`` gives the cosine and sine five cycles after the angle:
+angle register, table read, step times weight, interpolation and quadrant.
+The generated sine table holds T[j] and the step T[j + 1] - T[j] in each
+entry, so one read per value gives both ends of the interpolation.
+
+``bcpr_theta_rot`` forms y = x exp(-j theta) four cycles after its sample,
+which arrives with its cosine and sine:
+
+- k1 = cos (x_re + x_im), k2 = x_re (cos + sin), k3 = x_im (cos - sin)
+- y_re = rne((k1 - k3) / 2^12) and y_im = rne((k1 - k2) / 2^12), saturated
+  to 12 bits
+
+The three pre-adds share one stage, followed by the products, the post-adds
+and the rounding. The shared ``bcpr_cmul3`` is not used here because a product
+by the conjugate would need -(cos + sin) as an operand, a negated sum in the
+pre-add stage, where this form needs plain sums. At LANES 4 the 32 samples of
+a beat take 96 real multiplications per cycle.

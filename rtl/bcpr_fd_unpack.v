@@ -14,34 +14,32 @@ module bcpr_fd_unpack (
   localparam integer ZW = `BCPR_FFT_W;
   localparam integer FW = `BCPR_FFT_W + 1;
 
-  // Half of a sum or difference, rounded to even. The rounding bit comes
-  // from the low two bits so that each result takes one add.
-  // The dropped low bit of each total is the rounding position.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Half of a sum or difference, rounded to even, as one add of the operands
+  // without their low bits. The low two bits of each operand give the carry
+  // in, which is 0, 1 or 2 for a difference because ~b stands for -b - 1.
   function [FW-1:0] half_sum;
     input [ZW-1:0] a;
     input [ZW-1:0] b;
-    reg round_bit;
-    reg [FW:0] total;
+    reg carry_in;
     begin
-      round_bit = a[1] ^ b[1] ^ (a[0] & b[0]);
-      total = {{2{a[ZW-1]}}, a} + {{2{b[ZW-1]}}, b} + {{FW{1'b0}}, round_bit};
-      half_sum = total[FW:1];
+      carry_in = (a[0] & b[0]) | ((a[0] ^ b[0]) & (a[1] ^ b[1]));
+      half_sum = {{2{a[ZW-1]}}, a[ZW-1:1]} + {{2{b[ZW-1]}}, b[ZW-1:1]} +
+          {{(FW - 1) {1'b0}}, carry_in};
     end
   endfunction
 
   function [FW-1:0] half_difference;
     input [ZW-1:0] a;
     input [ZW-1:0] b;
-    reg round_bit;
-    reg [FW:0] total;
+    reg round_up;
+    reg round_down;
     begin
-      round_bit = a[1] ^ b[1] ^ (!a[0] && b[0]);
-      total = {{2{a[ZW-1]}}, a} - {{2{b[ZW-1]}}, b} + {{FW{1'b0}}, round_bit};
-      half_difference = total[FW:1];
+      round_up = a[0] && !b[0] && (a[1] ^ b[1]);
+      round_down = !a[0] && b[0] && (a[1] ^ b[1]);
+      half_difference = {{2{a[ZW-1]}}, a[ZW-1:1]} + ~{{2{b[ZW-1]}}, b[ZW-1:1]} +
+          {{(FW - 2) {1'b0}}, round_up, !round_up && !round_down};
     end
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar spectrum;
   generate

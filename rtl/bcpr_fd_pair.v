@@ -37,12 +37,15 @@ module bcpr_fd_pair #(
   localparam [KEY_W-1:0] HALF_KEY = {1'b1, {(KEY_W - 1) {1'b0}}};
 
   // ITEM FIELDS
+  // A LANES 1 item carries the C row of its lower key only, which is below
+  // 1,024, and neither the upper key nor the self flag.
+  localparam integer ROW_KEY_W = (LANES == 4) ? KEY_W : KEY_W - 1;
   localparam integer ITEM_LO = 0;  // beat whose key is below one half
   localparam integer ITEM_HI = BEAT_W;
   localparam integer ITEM_KEY_LO = 2 * BEAT_W;
-  localparam integer ITEM_KEY_HI = ITEM_KEY_LO + KEY_W;
-  localparam integer ITEM_SELF = ITEM_KEY_HI + KEY_W;
-  localparam integer ITEM_LAST = ITEM_SELF + 1;
+  localparam integer ITEM_KEY_HI = ITEM_KEY_LO + ROW_KEY_W;  // LANES 4 only
+  localparam integer ITEM_SELF = ITEM_KEY_HI + KEY_W;  // LANES 4 only
+  localparam integer ITEM_LAST = (LANES == 4) ? ITEM_SELF + 1 : ITEM_KEY_HI;
   localparam integer ITEM_SEG = ITEM_LAST + 1;
   localparam integer ITEM_W = ITEM_SEG + 1;
 
@@ -136,21 +139,20 @@ module bcpr_fd_pair #(
   // ARRIVAL ORDER AND HOLD ADDRESS
   // Both halves of a segment close their own pairs, so the key's low bit is
   // dropped from the hold address.
-  reg                    hold_valid_reg;
-  reg                    hold_first_reg;
-  reg                    hold_self_reg;
-  reg                    hold_last_reg;
-  reg                    hold_seg_reg;
-  reg  [      KEY_W-1:0] hold_key_lo_reg;
-  reg  [      KEY_W-1:0] hold_key_hi_reg;
-  reg                    hold_current_lo_reg;
-  reg  [HOLD_ADDR_W-1:0] hold_addr_reg;
-  reg  [     BEAT_W-1:0] hold_data_reg;
+  reg hold_valid_reg;
+  reg hold_first_reg;
+  reg hold_self_reg;
+  reg hold_last_reg;
+  reg hold_seg_reg;
+  reg [ROW_KEY_W-1:0] hold_key_lo_reg;
+  reg hold_current_lo_reg;
+  reg [HOLD_ADDR_W-1:0] hold_addr_reg;
+  reg [BEAT_W-1:0] hold_data_reg;
 
-  wire [      KEY_W-1:0] partner_beat = reverse_key(key_partner_reg);
-  wire                   current_lo = !key_reg[KEY_W-1];
-  wire [      KEY_W-1:0] key_lo = current_lo ? key_reg : key_partner_reg;
-  wire [      KEY_W-1:0] key_hi = current_lo ? key_partner_reg : key_reg;
+  wire [KEY_W-1:0] partner_beat = reverse_key(key_partner_reg);
+  wire current_lo = !key_reg[KEY_W-1];
+  wire [  ROW_KEY_W-1:0] key_lo = current_lo ? key_reg[ROW_KEY_W-1:0] :
+      key_partner_reg[ROW_KEY_W-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -166,7 +168,6 @@ module bcpr_fd_pair #(
     hold_last_reg       <= key_last_reg;
     hold_seg_reg        <= key_seg_reg;
     hold_key_lo_reg     <= key_lo;
-    hold_key_hi_reg     <= key_hi;
     hold_current_lo_reg <= current_lo;
     hold_addr_reg       <= key_lo[KEY_W-2:1];
     hold_data_reg       <= key_data_reg;
@@ -190,14 +191,13 @@ module bcpr_fd_pair #(
   );
 
   // ITEM ASSEMBLY
-  reg              match_valid_reg;
-  reg              match_self_reg;
-  reg              match_last_reg;
-  reg              match_seg_reg;
-  reg              match_current_lo_reg;
-  reg [ KEY_W-1:0] match_key_lo_reg;
-  reg [ KEY_W-1:0] match_key_hi_reg;
-  reg [BEAT_W-1:0] match_data_reg;
+  reg                 match_valid_reg;
+  reg                 match_self_reg;
+  reg                 match_last_reg;
+  reg                 match_seg_reg;
+  reg                 match_current_lo_reg;
+  reg [ROW_KEY_W-1:0] match_key_lo_reg;
+  reg [   BEAT_W-1:0] match_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -213,7 +213,6 @@ module bcpr_fd_pair #(
     match_seg_reg        <= hold_seg_reg;
     match_current_lo_reg <= hold_current_lo_reg;
     match_key_lo_reg     <= hold_key_lo_reg;
-    match_key_hi_reg     <= hold_key_hi_reg;
     match_data_reg       <= hold_data_reg;
   end
 
@@ -221,15 +220,34 @@ module bcpr_fd_pair #(
   reg [ITEM_W-1:0] push_item_reg;
 
   wire [BEAT_W-1:0] partner_data = match_self_reg ? match_data_reg : held_beat;
-  wire [ITEM_W-1:0] item = {
-    match_seg_reg,
-    match_last_reg,
-    match_self_reg,
-    match_key_hi_reg,
-    match_key_lo_reg,
-    match_current_lo_reg ? partner_data : match_data_reg,
-    match_current_lo_reg ? match_data_reg : partner_data
-  };
+  wire [BEAT_W-1:0] item_beat_hi = match_current_lo_reg ? partner_data : match_data_reg;
+  wire [BEAT_W-1:0] item_beat_lo = match_current_lo_reg ? match_data_reg : partner_data;
+  wire [ITEM_W-1:0] item;
+
+  generate
+    if (LANES == 4) begin : g_item4
+      wire [KEY_W-1:0] key_hi = current_lo ? key_partner_reg : key_reg;
+      reg  [KEY_W-1:0] hold_key_hi_reg;
+      reg  [KEY_W-1:0] match_key_hi_reg;
+
+      always @(posedge clk) begin
+        hold_key_hi_reg  <= key_hi;
+        match_key_hi_reg <= hold_key_hi_reg;
+      end
+
+      assign item = {
+        match_seg_reg,
+        match_last_reg,
+        match_self_reg,
+        match_key_hi_reg,
+        match_key_lo_reg,
+        item_beat_hi,
+        item_beat_lo
+      };
+    end else begin : g_item1
+      assign item = {match_seg_reg, match_last_reg, match_key_lo_reg, item_beat_hi, item_beat_lo};
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -269,16 +287,11 @@ module bcpr_fd_pair #(
   );
 
   // DISPATCH
-  // LANES 1 needs neither the partner key nor the self flag of an item
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [     BEAT_W-1:0] beat_lo = queue_item[ITEM_LO+:BEAT_W];
   wire [     BEAT_W-1:0] beat_hi = queue_item[ITEM_HI+:BEAT_W];
-  wire [      KEY_W-1:0] key_item_lo = queue_item[ITEM_KEY_LO+:KEY_W];
-  wire [      KEY_W-1:0] key_item_hi = queue_item[ITEM_KEY_HI+:KEY_W];
-  wire                   item_self = queue_item[ITEM_SELF];
+  wire [  ROW_KEY_W-1:0] key_item_lo = queue_item[ITEM_KEY_LO+:ROW_KEY_W];
   wire                   item_last = queue_item[ITEM_LAST];
   wire                   item_seg = queue_item[ITEM_SEG];
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // A LANES 4 item takes two cycles unless its beat is its own partner. A
   // LANES 1 item is issued twice, for outputs 0 and 1, then 2 and 3.
@@ -302,6 +315,8 @@ module bcpr_fd_pair #(
       // Lanes of a beat with key j hold bins j, j + 1,024, j + 512 and
       // j + 1,536. Lane 0 of the MIMO always writes spectrum bank 0 and lane
       // 1 bank 2, and every cycle reads two different C quarters.
+      wire [KEY_W-1:0] key_item_hi = queue_item[ITEM_KEY_HI+:KEY_W];
+      wire item_self = queue_item[ITEM_SELF];
       wire zero_key = (key_item_lo == {KEY_W{1'b0}});
       wire [BIN_W-1:0] lo_lane0 = beat_lo[0*BIN_W+:BIN_W];
       wire [BIN_W-1:0] lo_lane1 = beat_lo[1*BIN_W+:BIN_W];
@@ -327,7 +342,7 @@ module bcpr_fd_pair #(
       assign item_done = item_self || phase_reg;
     end else begin : g_issue1
       always @(*) begin
-        issue_k  = key_item_lo[9:0];
+        issue_k  = key_item_lo;
         issue_zk = beat_lo;
         issue_zn = beat_hi;
       end

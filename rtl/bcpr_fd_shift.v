@@ -101,8 +101,9 @@ module bcpr_fd_shift #(
       // PRE-ADD
       // p_re = e_re (t_re + t_im) - t_im (e_re + e_im)
       // p_im = e_re (t_re + t_im) + t_re (e_im - e_re)
-      // Each output keeps its own copy of e, so that a register drives two
-      // multipliers. The keep attribute stops synthesis from merging them.
+      // Each partial product reads its own copy of e, which takes the fanout
+      // of an e register from about 30 loads to about 15. The keep attribute
+      // stops synthesis from merging the copies.
       wire signed [TW-1:0] t_real = t[2*TW*out_index+:TW];
       wire signed [TW-1:0] t_imag = t[2*TW*out_index+TW+:TW];
       wire signed [TSUM_W-1:0] t_real_wide = {t_real[TW-1], t_real};
@@ -111,17 +112,23 @@ module bcpr_fd_shift #(
       reg [TSUM_W-1:0] t_sum_reg;
       reg [TW-1:0] t_real_reg;
       reg [TW-1:0] t_imag_reg;
-      (* keep = "true" *) reg signed [EW-1:0] e_real_reg;
-      (* keep = "true" *) reg signed [EW-1:0] e_sum_reg;
-      (* keep = "true" *) reg signed [EW-1:0] e_dif_reg;
+      (* keep = "true" *) reg signed [EW-1:0] e_real_low_reg;
+      (* keep = "true" *) reg signed [EW-1:0] e_real_high_reg;
+      (* keep = "true" *) reg signed [EW-1:0] e_sum_low_reg;
+      (* keep = "true" *) reg signed [EW-1:0] e_sum_high_reg;
+      (* keep = "true" *) reg signed [EW-1:0] e_dif_low_reg;
+      (* keep = "true" *) reg signed [EW-1:0] e_dif_high_reg;
 
       always @(posedge clk) begin
-        t_sum_reg  <= t_real_wide + t_imag_wide;
+        t_sum_reg <= t_real_wide + t_imag_wide;
         t_real_reg <= t_real;
         t_imag_reg <= t_imag;
-        e_real_reg <= e_real;
-        e_sum_reg  <= e_sum;
-        e_dif_reg  <= e_dif;
+        e_real_low_reg <= e_real;
+        e_real_high_reg <= e_real;
+        e_sum_low_reg <= e_sum;
+        e_sum_high_reg <= e_sum;
+        e_dif_low_reg <= e_dif;
+        e_dif_high_reg <= e_dif;
       end
 
       // PARTIAL PRODUCTS
@@ -144,12 +151,12 @@ module bcpr_fd_shift #(
       reg signed [K23_HIGH_W-1:0] k3_high_reg;
 
       always @(posedge clk) begin
-        k1_low_reg  <= sum_low * e_real_reg;
-        k1_high_reg <= sum_high * e_real_reg;
-        k2_low_reg  <= real_low * e_dif_reg;
-        k2_high_reg <= real_high * e_dif_reg;
-        k3_low_reg  <= imag_low * e_sum_reg;
-        k3_high_reg <= imag_high * e_sum_reg;
+        k1_low_reg  <= sum_low * e_real_low_reg;
+        k1_high_reg <= sum_high * e_real_high_reg;
+        k2_low_reg  <= real_low * e_dif_low_reg;
+        k2_high_reg <= real_high * e_dif_high_reg;
+        k3_low_reg  <= imag_low * e_sum_low_reg;
+        k3_high_reg <= imag_high * e_sum_high_reg;
       end
 
       wire [SUM_W-1:0] k1_low = {

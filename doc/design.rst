@@ -296,17 +296,18 @@ the same products yield c0 F(0) in the real part and c1024 F(1,024) in the
 imaginary part.
 
 The spectrum pre-adds sit in the MAC's input register stage and are shared by
-the outputs of a lane. A 17 by 20 bit product does not fit the cycle, so each
-spectrum operand is split into an unsigned 10-bit low part and a signed high
-part. The 16 partial products of a component (and a constant for the inverted
+the outputs of a lane. Synthesis ends every multiplier with a ripple-carry
+add, and a 17 by 11 bit product with its operand fanout already takes most of
+the cycle, so each spectrum operand is split into an unsigned 10-bit low part
+and a signed high part. The 16 partial products of a component (and a constant for the inverted
 terms of the real part) are reduced by a carry-save tree, and
 ``bcpr_fd_round`` ends the sum in two cycles: the low half is added with half
 an output step, then the high half is added, an odd quotient is made even on
 a tie and the result is saturated.
 
-The linear phase multiplies T_s by E(k m mod 2,048) in the cmul3 form, with
-T_re + T_im as the pre-add and the twiddle ROM's sum and difference giving
-e_re + e_im and e_im - e_re. The ROM is read in quadrant 3, where no value is
+The linear phase multiplies T_s by E(k m mod 2,048) in the form of
+``bcpr_cmul3``, with T_re + T_im as the pre-add and the twiddle ROM's sum and
+difference giving e_re + e_im and e_im - e_re. The ROM is read in quadrant 3, where no value is
 negated, and the quadrant is folded in after its register. Bin 0 reads
 E(0) = (16,384, 0). The negation of bin 1,024 for odd m is done by the repack
 adders, so the linear phase has no special case. Each t operand is split

@@ -88,9 +88,9 @@ module bcpr_fd_ctable #(
 
   // ENTRY FORMAT
   // An entry holds what the three-multiplication product reads: c_re, c_im
-  // and c_re + c_im. Row 0 keeps its two real coefficients swapped, c1024 as
-  // c_re and c0 as c_im, with a zero sum, which the MIMO special bins expect.
-  // The APB word is the entry's two halves in either order.
+  // and c_re + c_im. Row 0 keeps c1024 as c_re and c0 as c_im with a zero
+  // sum, the form the MAC expects for bins 0 and 1,024. A read returns the
+  // entry's two halves, swapped back for row 0, so it gives the word written.
   wire                      port_row_zero = (port_row == 10'd0);
   wire signed [     CW-1:0] write_real = c_wdata[CW-1:0];
   wire signed [     CW-1:0] write_imag = c_wdata[2*CW-1:CW];

@@ -284,7 +284,8 @@ gives exactly the value of the four-multiplication form. For a C entry
 
 and sums the four inputs of an output before one rounding. The C table holds
 c_re, c_im and c_re + c_im in each 49-bit entry, so a row of 16 entries is 784
-bits. The table port computes the sum from the APB word when it writes the
+bits. At LANES 4 each of the eight 256-row RAMs of the table therefore takes
+four 256 x 256 macros, where 512-bit rows took two. The table port computes the sum from the APB word when it writes the
 entry, and a read returns the two halves, so the APB reads back exactly the
 word written.
 

@@ -283,18 +283,23 @@ def build(lanes, seed, segments):
         est_style = ["random", "axis", "zero", "tiny", "random", "axis"][segment % 6]
         beats = rng.randint(1, 12)
         start = rng.randrange(2048 - beats * lanes)
+        phase = rng.randrange(period)
         desc = pack_desc(seq=seq, bank=bank, s1=1, s2=s2, nsub=nsub, p32=p32, nd5=nd5,
                          start=start, len=4 * rng.randint(1, 387), pindex=rng.randrange(256),
-                         phase=rng.randrange(period), first=rng.randrange(2048),
+                         phase=phase, first=rng.randrange(2048),
                          last=rng.randrange(2048), store_slot=rng.randrange(5), spec_slot=rng.randrange(3))
         seq = (seq + 1) % 16
+
+        def row(k):
+            return (k - phase + period // 2) % period
+
+        # a beat holds the LANES symbols from a multiple of LANES, so its rows
+        # are consecutive and wrap to row 0 at the next pilot's cell
+        starts = range(0, 2048, lanes)
+        wrapping = [k for k in starts if any(row(k + lane) == 0 for lane in range(lanes))]
         for beat in range(beats):
-            rows = [rng.randrange(period) for _ in range(lanes)]
-            if beat % 3 == 1:
-                boundary = rng.randrange(lanes + 1)
-                rows = [period - lanes + boundary + lane if lane < lanes - boundary else lane - (lanes - boundary)
-                        for lane in range(lanes)]
-                rows = [row % period for row in rows]
+            first_symbol = rng.choice(wrapping) if beat % 3 == 1 else rng.choice(starts)
+            rows = [row(first_symbol + lane) for lane in range(lanes)]
             enables = [1 if rng.random() < 0.85 else 0 for _ in range(lanes)]
             pilots = [rng.randrange(2) for _ in range(lanes)]
             ys = [random_y(rng) for _ in range(lanes)]

@@ -234,9 +234,10 @@ The list is ``dv/tests/tests.txt``. ``make test`` runs all of it, and
      - a reset alone while a segment comes in, while a window waits for a
        stalled sink, on the setup phase of a register write and in the wait
        states of a table read and a table write; registers, counters and
-       events cleared, tables kept; a segment start and an APB access in the
-       first cycle after reset, the start beat taken at the edge the
-       specification gives
+       events cleared, tables kept; ``s_axis_tready`` low in the first
+       cycle after every reset, and a start beat offered there taken in the
+       second, alone and together with an APB access; orphan beats offered
+       in the first cycle after reset
    * - reset_modes
      - segments right after reset on the reset modes (CTRL and WINDOW never
        written, tables loaded, one commit with SWAP), phase 0, both stages
@@ -250,8 +251,11 @@ The list is ``dv/tests/tests.txt``. ``make test`` runs all of it, and
    * - capture_cut
      - an armed capture whose segment is cut short by the next start:
        CAPTURE_ARMED and CAPTURE_BUSY before the cut, between the cut and
-       the next admission and after it, and the capture of the next
-       segment; stages bypassed so that the estimates follow the input
+       the next admission (both set, a capture read refused) and after it,
+       and the capture of the next segment; stages bypassed so that the
+       estimates follow the input. The case where the next admission comes
+       only after the cut segment's last intensity, which clears
+       CAPTURE_BUSY for a while, is not reached
    * - back_to_back_stall, phases_stall, random_modes (seeds 37, 38),
        reset_mid (seed 36)
      - the same scenarios under random and long sink stalls and input gaps

@@ -1296,6 +1296,12 @@ def scenario_capture_cut(b, ctx, count):
     b.unadmitted = None
     b.commands.append("wait_offered %d" % (len(b.segments) - 1))
     b.commands.append("cycles 8")
+    # The cut segment is known to be aborted only at its last intensity,
+    # which follows its padding, and the held start beat is admitted after
+    # the padding too. Until then the capture stays busy with the cut segment.
+    b.read(REG_SEG_IN, seg_in)
+    b.read(REG_STATUS, ST_CAPTURE_ARMED | ST_CAPTURE_BUSY, ST_CAPTURE_ARMED | ST_CAPTURE_BUSY)
+    b.read(CAP_INT_BASE, 0, 0xFFFFFFFF, 1)
     b.read(REG_SEG_IN, seg_in)
     b.comment("the next segment is captured")
     b.commands.append("wait_sent %d 8" % (len(b.segments) - 1))

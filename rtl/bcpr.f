@@ -1,6 +1,5 @@
 +incdir+rtl
 rtl/bcpr_capture.v
-rtl/bcpr_cmul.v
 rtl/bcpr_cmul3.v
 rtl/bcpr_fd_csa.v
 rtl/bcpr_fd_ctable.v
@@ -26,7 +25,6 @@ rtl/bcpr_fft_fwd.v
 rtl/bcpr_fft_inv.v
 rtl/bcpr_fft_inv_twiddle.v
 rtl/bcpr_fft_round.v
-rtl/bcpr_fft_sdf_ctrl.v
 rtl/bcpr_fifo_pr.v
 rtl/bcpr_int_fft.v
 rtl/bcpr_out.v

@@ -2,10 +2,9 @@
 `include "bcpr_defines.vh"
 
 module bcpr_fft_beat_stage #(
-    parameter integer LANES   = 4,
-    parameter integer W       = `BCPR_FFT_W,
-    parameter integer HALF    = 1,            // half-span in points, below LANES
-    parameter integer INVERSE = 0             // 0 forward DIF, 1 inverse DIT
+    parameter integer LANES = 4,
+    parameter integer W     = `BCPR_FFT_W,
+    parameter integer HALF  = 1             // half-span in points, below LANES
 ) (
     input  wire                 clk,
     input  wire                 rst_n,
@@ -21,8 +20,6 @@ module bcpr_fft_beat_stage #(
 
   localparam integer SUM_W = W + 1;
   localparam integer PAIRS = LANES / 2;
-  // the only twiddles inside a beat of four are W(0) = 1 and W(512) = -j
-  localparam integer QUARTER = `BCPR_NFFT / 4;
   localparam integer SUM_BEAT_W = LANES * 2 * SUM_W;
 
   // MARKERS
@@ -58,12 +55,9 @@ module bcpr_fft_beat_stage #(
       localparam integer OFFSET = pair % HALF;
       localparam integer LO = (pair / HALF) * 2 * HALF + OFFSET;
       localparam integer HI = LO + HALF;
-      // The forward transform's last group leaves -j on position 3 of every
-      // four after its first stage, and its second stage folds that into the
-      // add and subtract. The inverse multiplies the second operand at offset 1
-      // of half-span 2 by j.
-      localparam integer QUARTER_TURN = (INVERSE == 0) ? (((HALF == 1) && (HI % 4 == 3)) ? 1 : 0) :
-          (((OFFSET * `BCPR_NFFT / 2 / HALF) == QUARTER) ? 1 : 0);
+      // The last group leaves -j on position 3 of every four after its first
+      // stage, and its second stage folds that into the add and subtract.
+      localparam integer QUARTER_TURN = ((HALF == 1) && (HI % 4 == 3)) ? 1 : 0;
 
       wire signed [SUM_W-1:0] a_re = {s_data[2*W*LO+W-1], s_data[2*W*LO+:W]};
       wire signed [SUM_W-1:0] a_im = {s_data[2*W*LO+2*W-1], s_data[2*W*LO+W+:W]};
@@ -82,18 +76,12 @@ module bcpr_fft_beat_stage #(
           lo_im_reg <= a_im + c_im;
           hi_re_reg <= a_re - c_re;
           hi_im_reg <= a_im - c_im;
-        end else if (INVERSE == 0) begin
+        end else begin
           // a +- (-j) c
           lo_re_reg <= a_re + c_im;
           lo_im_reg <= a_im - c_re;
           hi_re_reg <= a_re - c_im;
           hi_im_reg <= a_im + c_re;
-        end else begin
-          // a +- j c
-          lo_re_reg <= a_re - c_im;
-          lo_im_reg <= a_im + c_re;
-          hi_re_reg <= a_re + c_im;
-          hi_im_reg <= a_im - c_re;
         end
       end
 

@@ -60,10 +60,9 @@ module bcpr_fft_fwd #(
         );
       end else begin : g_beat
         bcpr_fft_beat_stage #(
-            .LANES  (LANES),
-            .W      (W),
-            .HALF   ((`BCPR_NFFT / 2) >> stage),
-            .INVERSE(0)
+            .LANES(LANES),
+            .W    (W),
+            .HALF ((`BCPR_NFFT / 2) >> stage)
         ) u_stage (
             .clk    (clk),
             .rst_n  (rst_n),

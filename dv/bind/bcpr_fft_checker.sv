@@ -166,18 +166,6 @@ module bcpr_int_fft_checker (
 
 endmodule
 
-bind bcpr_fft_sdf_ctrl bcpr_fft_ctrl_checker #(
-    .LANES     (LANES),
-    .HALF_BEATS(HALF_BEATS)
-) u_fft_ctrl_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .ev_second(ev_second),
-    .drain    (drain),
-    .out_first(out_first),
-    .out_last (out_last)
-);
-
 bind bcpr_fft_delay bcpr_fft_delay_checker #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
@@ -607,7 +595,7 @@ bind bcpr_fft_beat_stage bcpr_fft_beat_cover #(
     .LANES  (LANES),
     .W      (W),
     .HALF   (HALF),
-    .INVERSE(INVERSE)
+    .INVERSE(0)
 ) u_fft_beat_cover (
     .clk      (clk),
     .rst_n    (rst_n),

@@ -18,7 +18,7 @@ CHECKER = os.path.join(ROOT, "dv", "bind", "bcpr_fft_checker.sv")
 SOURCES = [
     "bcpr_fft_fwd.v", "bcpr_fft_inv.v", "bcpr_fft_dif_stage.v", "bcpr_fft_dif_ctrl.v",
     "bcpr_fft_dif_w8.v", "bcpr_fft_dif_twiddle.v", "bcpr_fft_dit_stage.v",
-    "bcpr_fft_beat_stage.v", "bcpr_fft_sdf_ctrl.v", "bcpr_fft_delay.v", "bcpr_fft_round.v",
+    "bcpr_fft_beat_stage.v", "bcpr_fft_delay.v", "bcpr_fft_round.v",
     "bcpr_cmul3.v", "bcpr_twiddle_rom.v", "bcpr_fifo_pr.v", "bcpr_ram_sp.v",
     "bcpr_fft_inv_twiddle.v", "bcpr_fft_dit_lanes.v", "bcpr_fft_dit_w8.v", "bcpr_fft_dit_ctrl.v",
 ]

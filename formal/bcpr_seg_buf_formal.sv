@@ -71,24 +71,27 @@ module bcpr_seg_buf_formal (
       .evt_window_illegal(evt_window_illegal)
   );
 
-  wire                          accept = s_axis_tvalid && s_axis_tready;
-  wire                          sos = s_axis_tuser[`BCPR_TU_SOS];
-  wire                          write = dut.u_store.wr_en;
-  wire  [                  2:0] write_slot = dut.u_store.wr_slot;
+  wire accept = s_axis_tvalid && s_axis_tready;
+  wire sos = s_axis_tuser[`BCPR_TU_SOS];
+  wire write = dut.u_store.wr_en;
+  wire [2:0] write_slot = dut.u_store.wr_slot;
 
   // REFERENCE SLOT MODEL
   // Slots are taken round robin at admission, pass to the reader with the
   // segment's last store write and come back in order at store_release.
-  logic [                  1:0] slot_state_reg                                     [0:SLOTS-1];
-  logic [                  2:0] alloc_reg;
-  logic [                  2:0] release_reg;
-  logic [                  1:0] spec_used_reg;
-  logic [                  9:0] fft_count_reg;  // fft_in beats of the open segment
-  logic                         watch_done_reg;
-  logic                         past_watch_reg;
-  logic                         past_watch_body_reg;
-  logic [`BCPR_IN_SAMPLE_W-1:0] past_watch_sample_reg;
-  logic                         past_valid_reg = 1'b0;
+  logic [1:0] slot_state_reg[0:SLOTS-1];
+  logic [2:0] alloc_reg;
+  logic [2:0] release_reg;
+  logic [1:0] spec_used_reg;
+  logic [9:0] fft_count_reg;  // fft_in beats of the open segment
+  logic watch_done_reg;
+  logic past_watch_reg;
+  logic past_watch_body_reg;
+  logic watch_held_reg;  // the watched beat cut a segment and is held
+  logic past_held_admit_reg;
+  logic [`BCPR_IN_SAMPLE_W-1:0] watch_sample_reg;
+  logic past_reset_reg;
+  logic past_valid_reg = 1'b0;
 
   function automatic [2:0] next_slot(input [2:0] slot);
     next_slot = (slot == SLOTS - 1) ? 3'd0 : slot + 3'd1;
@@ -106,8 +109,10 @@ module bcpr_seg_buf_formal (
   always @(posedge clk) begin
     past_valid_reg <= 1'b1;
     past_watch_reg <= rst_n && watch_now;
-    past_watch_body_reg <= rst_n && watch_now && (sos || dut.open_reg);
-    past_watch_sample_reg <= s_axis_tdata[`BCPR_IN_SAMPLE_W-1:0];
+    past_watch_body_reg <= rst_n && watch_now && (sos != dut.open_reg);
+    past_held_admit_reg <= rst_n && watch_held_reg && admit;
+    past_reset_reg <= !rst_n;
+    if (watch_now) watch_sample_reg <= s_axis_tdata[`BCPR_IN_SAMPLE_W-1:0];
     if (!rst_n) begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) slot_state_reg[slot] <= ST_FREE;
       alloc_reg      <= 3'd0;
@@ -115,6 +120,7 @@ module bcpr_seg_buf_formal (
       spec_used_reg  <= 2'd0;
       fft_count_reg  <= 10'd0;
       watch_done_reg <= 1'b0;
+      watch_held_reg <= 1'b0;
     end else begin
       if (write && dut.beat_last_reg) slot_state_reg[write_slot] <= ST_READ;
       if (store_release) begin
@@ -128,6 +134,8 @@ module bcpr_seg_buf_formal (
       spec_used_reg <= spec_used_reg + admit - spec_release;
       if (fft_in_valid) fft_count_reg <= fft_in_last ? 10'd0 : fft_count_reg + 10'd1;
       if (watch_now) watch_done_reg <= 1'b1;
+      if (watch_now && sos && dut.open_reg) watch_held_reg <= 1'b1;
+      else if (admit) watch_held_reg <= 1'b0;
     end
   end
 
@@ -147,8 +155,9 @@ module bcpr_seg_buf_formal (
   // PROPERTIES
   always @(posedge clk) begin
     if (past_valid_reg) begin
-      // No ready in reset
-      a_ready_reset : assert (rst_n || !s_axis_tready);
+      // No ready from the edge after rst_n is sampled low to the first edge
+      // after reset
+      a_ready_reset : assert (!past_reset_reg || !s_axis_tready);
     end
 
     if (past_valid_reg && rst_n) begin
@@ -170,14 +179,22 @@ module bcpr_seg_buf_formal (
         a_last_place : assert (fft_in_last == (fft_count_reg == LAST_BEAT));
       end
 
-      // The watched beat reaches fft_in exactly once, in the next cycle,
-      // unless it was an orphan
+      // The watched beat reaches fft_in exactly once, unless it was an
+      // orphan: in the next cycle, or after its admission when it cut a
+      // segment and was held
       if (fft_in_valid && fft_in_data[0]) begin
-        a_watch_only : assert (past_watch_body_reg);
+        a_watch_only : assert (past_watch_body_reg || past_held_admit_reg);
       end
-      if (past_watch_body_reg) begin
+      if (past_watch_body_reg || past_held_admit_reg) begin
         a_watch_arrives :
-        assert (fft_in_valid && fft_in_data[`BCPR_IN_SAMPLE_W-1:0] == past_watch_sample_reg);
+        assert (fft_in_valid && fft_in_data[`BCPR_IN_SAMPLE_W-1:0] == watch_sample_reg);
+      end
+      if (dut.hold_valid_reg) begin
+        a_hold_watch : assert (dut.hold_data_reg[0] == watch_held_reg);
+      end
+      if (watch_held_reg) begin
+        a_held_kept :
+        assert (dut.hold_valid_reg && dut.hold_data_reg[`BCPR_IN_SAMPLE_W-1:0] == watch_sample_reg);
       end
 
       // Helpers for the induction
@@ -201,6 +218,10 @@ module bcpr_seg_buf_formal (
       a_spec_range : assert (spec_used_reg <= `BCPR_SPEC_SLOTS);
       a_count_range : assert (fft_count_reg <= LAST_BEAT);
       a_flags_valid : assert (fft_in_valid || !(fft_in_first || fft_in_last));
+      a_pad_held : assert (!dut.pad_reg || dut.hold_valid_reg);
+      a_hold_state : assert (!dut.hold_valid_reg || dut.pad_reg || !dut.open_reg);
+      a_hold_not_ready : assert (!dut.hold_valid_reg || !s_axis_tready);
+      a_ready_open : assert (!s_axis_tready || dut.open_reg || dut.admit_ok_reg);
       a_writer_open : assert (!dut.open_reg || slot_state_reg[dut.seg_store_reg] == ST_WRITE);
       if (dut.open_reg) begin
         a_beat_count : assert (dut.beat_reg == 9'(fft_count_reg + fft_in_valid));
@@ -230,6 +251,7 @@ module bcpr_seg_buf_formal (
       c_admit : cover (admit && dut.credit_reg == `BCPR_SPEC_SLOTS);
       c_watch : cover (past_watch_body_reg && fft_in_valid);
       c_pad : cover (dut.pad_reg);
+      c_hold_watch : cover (watch_held_reg);
     end
   end
 

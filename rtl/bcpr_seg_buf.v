@@ -54,45 +54,69 @@ module bcpr_seg_buf #(
 
   reg open_reg;  // a segment has beats still to come
   reg pad_reg;  // zero beats replace the rest of a cut segment
+  reg ready_reg;
   reg admit_ok_reg;  // a store slot is free and a spectrum credit is left
   reg [ADDR_W-1:0] beat_reg;  // index of the segment's next beat
 
-  // An SOS beat is held off while a segment is open. That starts the padding,
-  // and it is admitted once the padding ends and a slot and credit are free.
-  // Ready looks at the beat's SOS bit and at rst_n directly, so that a start
-  // beat is taken in its admission cycle and in the first cycle after reset.
-  assign s_axis_tready = rst_n && !pad_reg && (!sos || (!open_reg && admit_ok_reg));
+  // START BEAT HOLD
+  // A start beat that cuts a segment is taken here while the cut segment is
+  // padded, and is admitted from here once the padding is over.
+  reg hold_valid_reg;
+  reg [BEAT_W-1:0] hold_data_reg;
+  reg [`BCPR_TUSER_W-1:0] hold_user_reg;
 
-  wire accept = s_axis_tvalid && s_axis_tready;
-  wire admit_beat = accept && sos;
+  wire accept = s_axis_tvalid && ready_reg;
+  wire cut_beat = accept && sos && open_reg;
+  wire direct_admit = accept && sos && !open_reg;
+  wire held_admit = hold_valid_reg && !open_reg && admit_ok_reg;
+  wire admit_beat = direct_admit || held_admit;
   wire body_beat = accept && !sos && open_reg;
   wire orphan_beat = accept && !sos && !open_reg;
-  wire pad_start = s_axis_tvalid && sos && open_reg && !pad_reg;
 
   wire seg_beat = admit_beat || body_beat || pad_reg;
   wire [ADDR_W-1:0] seg_beat_index = open_reg ? beat_reg : {ADDR_W{1'b0}};
   wire seg_last = seg_beat && (seg_beat_index == LAST_BEAT);
 
+  wire start_from_hold = hold_valid_reg;
+  wire [BEAT_W-1:0] start_data = start_from_hold ? hold_data_reg : s_axis_tdata;
+  wire [`BCPR_TUSER_W-1:0] start_user = start_from_hold ? hold_user_reg : s_axis_tuser;
+
   // FRAMING
+  wire open_next = seg_last ? 1'b0 : (admit_beat ? 1'b1 : open_reg);
+  wire pad_next = seg_last ? 1'b0 : (cut_beat ? 1'b1 : pad_reg);
+  wire hold_next = cut_beat || (hold_valid_reg && !held_admit);
+  wire admit_ok_next;
+
+  // Ready is decided a cycle ahead. It is high inside an open segment, and
+  // between segments only when the next start beat can be admitted at once.
+  wire ready_next = !pad_next && !hold_next && (open_next || admit_ok_next);
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      open_reg <= 1'b0;
-      pad_reg  <= 1'b0;
-      beat_reg <= {ADDR_W{1'b0}};
+      open_reg       <= 1'b0;
+      pad_reg        <= 1'b0;
+      hold_valid_reg <= 1'b0;
+      ready_reg      <= 1'b0;
+      beat_reg       <= {ADDR_W{1'b0}};
     end else begin
+      open_reg       <= open_next;
+      pad_reg        <= pad_next;
+      hold_valid_reg <= hold_next;
+      ready_reg      <= ready_next;
       if (seg_beat) begin
         beat_reg <= seg_beat_index + 1'b1;
       end
-      if (seg_last) begin
-        open_reg <= 1'b0;
-        pad_reg  <= 1'b0;
-      end else if (admit_beat) begin
-        open_reg <= 1'b1;
-      end else if (pad_start) begin
-        pad_reg <= 1'b1;
-      end
     end
   end
+
+  always @(posedge clk) begin
+    if (cut_beat) begin
+      hold_data_reg <= s_axis_tdata;
+      hold_user_reg <= s_axis_tuser;
+    end
+  end
+
+  assign s_axis_tready = ready_reg;
 
   // SLOTS AND CREDITS
   reg  [2:0] store_used_reg;  // slots owned by the writer or the reader
@@ -103,6 +127,8 @@ module bcpr_seg_buf #(
 
   wire [2:0] store_used_next = store_used_reg + {2'd0, admit_beat} - {2'd0, store_release};
   wire [1:0] credit_next = credit_reg - {1'b0, admit_beat} + {1'b0, spec_release};
+
+  assign admit_ok_next = (store_used_next != STORE_SLOTS) && (credit_next != 2'd0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -115,7 +141,7 @@ module bcpr_seg_buf #(
     end else begin
       store_used_reg <= store_used_next;
       credit_reg <= credit_next;
-      admit_ok_reg <= (store_used_next != STORE_SLOTS) && (credit_next != 2'd0);
+      admit_ok_reg <= admit_ok_next;
       if (admit_beat) begin
         store_next_reg <= (store_next_reg == LAST_STORE_SLOT) ? 3'd0 : store_next_reg + 1'b1;
         spec_next_reg <= (spec_next_reg == LAST_SPEC_SLOT) ? 2'd0 : spec_next_reg + 1'b1;
@@ -153,14 +179,14 @@ module bcpr_seg_buf #(
 
   wire [BEAT_W-1:0] admit_mask = active_mask(cfg_next[`BCPR_C_NSUB]);
 
-  // While no segment is open the context follows the input, and the start
-  // beat's admission freezes it. This keeps the wide enables off the path
-  // through the start beat's SOS bit.
+  // While no segment is open the context follows the next start beat, and its
+  // admission freezes it. This keeps the wide enables off the path through the
+  // start beat's SOS bit.
   always @(posedge clk) begin
     if (!open_reg) begin
       seg_cfg_reg <= cfg_next;
-      seg_pindex_reg <= s_axis_tuser[`BCPR_TU_PINDEX];
-      seg_phase_reg <= s_axis_tuser[`BCPR_TU_PHASE];
+      seg_pindex_reg <= start_user[`BCPR_TU_PINDEX];
+      seg_phase_reg <= start_user[`BCPR_TU_PHASE];
       seg_seq_reg <= seq_reg;
       seg_store_reg <= store_next_reg;
       seg_spec_reg <= spec_next_reg;
@@ -261,12 +287,14 @@ module bcpr_seg_buf #(
 
   // A beat taken while no segment is open is either a start beat or an orphan
   // that is dropped, so the slot and mask are chosen by the open state alone.
+  wire beat_load = s_axis_tvalid || hold_valid_reg;
+
   always @(posedge clk) begin
-    if (s_axis_tvalid || pad_reg) begin
+    if (beat_load || pad_reg) begin
       beat_index_reg <= seg_beat_index;
       beat_slot_reg <= open_reg ? seg_store_reg : store_next_reg;
       beat_data_reg  <= pad_reg ? {BEAT_W{1'b0}} :
-          s_axis_tdata & (open_reg ? seg_mask_reg : admit_mask);
+          start_data & (open_reg ? seg_mask_reg : admit_mask);
     end
   end
 
@@ -302,7 +330,7 @@ module bcpr_seg_buf #(
       orphan_reg  <= 1'b0;
       illegal_reg <= 1'b0;
     end else begin
-      short_reg   <= pad_start;
+      short_reg   <= cut_beat;
       orphan_reg  <= orphan_beat;
       illegal_reg <= check_done && !legal;
     end

@@ -24,6 +24,8 @@ module bcpr_seg_buf_checker #(
     // internal state
     input logic                                 open_reg,
     input logic                                 pad_reg,
+    input logic                                 hold_valid_reg,
+    input logic                                 admit_ok_reg,
     input logic [                          2:0] store_used_reg,
     input logic [                          2:0] store_next_reg,
     input logic [                          2:0] seg_store_reg,
@@ -48,16 +50,41 @@ module bcpr_seg_buf_checker #(
   ))
   else $error("source changed or dropped a stalled beat");
 
+  // Ready is a register, so it is low from the edge after rst_n is first
+  // sampled low to the first edge with rst_n high.
   a_reset_not_ready :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !s_axis_tready)
-  else $error("ready during reset");
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !s_axis_tready)
+  else $error("ready during reset or in the first cycle after it");
 
   a_admit_handshake :
-  assert property (admit == (s_axis_tvalid && s_axis_tready && s_axis_tuser[`BCPR_TU_SOS]))
-  else $error("admit without an accepted start beat");
+  assert property (admit == (hold_valid_reg ? !open_reg && admit_ok_reg :
+                             s_axis_tvalid && s_axis_tready && s_axis_tuser[`BCPR_TU_SOS] && !open_reg))
+  else $error("admit without an accepted or held start beat");
 
   a_pad_not_ready :
   assert property (pad_reg |-> !s_axis_tready);
+
+  // START BEAT HOLD
+  a_hold_not_ready :
+  assert property (hold_valid_reg |-> !s_axis_tready)
+  else $error("ready while a start beat is held");
+  a_hold_with_pad :
+  assert property (pad_reg |-> hold_valid_reg)
+  else $error("padding without a held start beat");
+  a_hold_filled_by_cut :
+  assert property (!hold_valid_reg ##1 hold_valid_reg |-> $past(
+      s_axis_tvalid && s_axis_tready && s_axis_tuser[`BCPR_TU_SOS] && open_reg
+  ))
+  else $error("start beat held without a cut");
+  a_hold_stable :
+  assert property (hold_valid_reg && !admit |=> hold_valid_reg)
+  else $error("held start beat lost");
+  a_ready_can_admit :
+  assert property (s_axis_tready && !open_reg |-> admit_ok_reg)
+  else $error("ready between segments with no slot or credit free");
+  a_held_admit_prompt :
+  assert property (hold_valid_reg && !open_reg && admit_ok_reg |-> admit)
+  else $error("held start beat not admitted with a slot and credit free");
 
   // CREDITS
   a_credit_bound :
@@ -114,7 +141,9 @@ module bcpr_seg_buf_checker #(
 
   // EVENTS
   a_short_cause :
-  assert property (evt_frame_short |-> $past(s_axis_tvalid && open_reg && !pad_reg));
+  assert property (evt_frame_short |-> $past(
+      s_axis_tvalid && s_axis_tready && s_axis_tuser[`BCPR_TU_SOS] && open_reg
+  ));
   a_orphan_cause :
   assert property (evt_frame_orphan |-> $past(
       s_axis_tvalid && s_axis_tready && !s_axis_tuser[`BCPR_TU_SOS] && !open_reg
@@ -144,6 +173,8 @@ bind bcpr_seg_buf bcpr_seg_buf_checker #(
     .evt_window_illegal(evt_window_illegal),
     .open_reg          (open_reg),
     .pad_reg           (pad_reg),
+    .hold_valid_reg    (hold_valid_reg),
+    .admit_ok_reg      (admit_ok_reg),
     .store_used_reg    (store_used_reg),
     .store_next_reg    (store_next_reg),
     .seg_store_reg     (seg_store_reg),

@@ -18,7 +18,7 @@ module tb_seg_buf;
   localparam int CREDITS = `BCPR_SPEC_SLOTS;
   localparam int READ_LAT = `BCPR_STORE_RD_LAT;
   localparam int BEAT_LAT = 1;  // accepted beat to its fft_in beat
-  localparam int PAD_LAT = 2;  // start beat seen to the first padding beat
+  localparam int PAD_LAT = 2;  // cutting start beat taken to the first padding beat
 
   // DUT
   logic                     clk = 1'b0;
@@ -249,6 +249,9 @@ module tb_seg_buf;
   logic [`BCPR_CFG_W-1:0] m_cfg;
   int m_pindex, m_phase, m_slot, m_spec, m_seq;
   int last_admit_cycle = -1000;
+  bit m_held;  // start beat taken at a cut and not yet admitted
+  src_beat_t m_held_beat;
+  int m_held_from;  // first cycle the held beat may be admitted
   int admit_cycles[$];
 
   int exp_short, exp_orphan, exp_illegal;
@@ -258,6 +261,7 @@ module tb_seg_buf;
   // Coverage of the interesting cases
   int n_segments, n_aborted, n_illegal_seen, n_s2_runs, n_s1_only, n_orphans;
   int n_credit_blocked, n_slot_blocked, n_reads, n_resets, n_reset_admits;
+  int n_held_admits, n_held_waits;
 
   task automatic expect_beat(input logic [BEAT_W-1:0] data, input bit pad, input int due);
     exp_beat_t e;
@@ -330,6 +334,37 @@ module tb_seg_buf;
     return d;
   endfunction
 
+  task automatic admit_model(input src_beat_t beat);
+    range_t r;
+    m_cfg = cfg_next;
+    m_pindex = beat.user[`BCPR_TU_PINDEX];
+    m_phase = beat.user[`BCPR_TU_PHASE];
+    m_seq = m_admits % 16;
+    m_slot = m_admits % SLOTS;
+    m_spec = m_admits % CREDITS;
+    m_admits++;
+    m_open = 1;
+    m_next = 0;
+    n_segments++;
+    last_admit_cycle = cycle;
+    admit_cycles.push_back(cycle);
+    r = window_range(
+        m_cfg[`BCPR_C_S1],
+        m_cfg[`BCPR_C_S2],
+        m_cfg[`BCPR_C_P32],
+        m_cfg[`BCPR_C_ND5],
+        m_cfg[`BCPR_C_START],
+        m_cfg[`BCPR_C_LEN],
+        m_phase,
+        0
+    );
+    if (!r.legal) begin
+      exp_illegal++;
+      n_illegal_seen++;
+    end
+    expect_beat(beat.data, 0, cycle + BEAT_LAT);
+  endtask
+
   // CONSUMER STATE
   int spec_pending;  // completed segments whose credit is still held
   int spec_delay;
@@ -363,6 +398,7 @@ module tb_seg_buf;
     read_addrs.delete();
     admit_cycles.delete();
     m_open = 0;
+    m_held = 0;
     m_next = 0;
     m_admits = 0;
     m_spec_released = 0;
@@ -405,8 +441,10 @@ module tb_seg_buf;
     if (evt_frame_orphan) got_orphan++;
     if (evt_window_illegal) got_illegal++;
 
+    // Ready is a register cleared by reset, so it is low from the second reset
+    // edge through the first edge after reset.
     if (!rst_n) begin
-      if (s_axis_tready) fail("ready during reset");
+      if (s_axis_tready && reset_cycles > 0) fail("ready during reset");
       if (fft_in_valid && reset_cycles > 0) fail("fft_in beat during reset");
       reset_cycles++;
       if (reset_cycles == 2) begin
@@ -414,72 +452,79 @@ module tb_seg_buf;
         clear_model();
       end
     end else begin
+      if (reset_cycles > 0 && s_axis_tready) fail("ready in the first cycle after reset");
+      if (reset_cycles > 0 && admit) fail("admission in the first cycle after reset");
       reset_cycles = 0;
 
       // Resources as the slice saw them before this cycle's releases
       credit_ok = (m_admits - m_spec_released) < CREDITS;
       slot_ok = (m_admits - m_store_released) < SLOTS;
 
-      // Start beat against an open segment: the rest is padded.
-      if (s_axis_tvalid && sos && m_open && !handshake) begin
-        exp_short++;
-        for (int k = 0; m_open; k++) expect_beat('0, 1, cycle + PAD_LAT + k);
+      // The held start beat is admitted as soon as the padding is over and a
+      // slot and a credit are free, and takes the modes of that cycle.
+      if (admit && !handshake) begin
+        if (!m_held) begin
+          fail("admit without a handshake or a held start beat");
+        end else begin
+          if (cycle < m_held_from) fail("held start beat admitted before the padding ended");
+          if (admit_seq != 4'(m_admits))
+            fail($sformatf("admit_seq %0d, expected %0d", admit_seq, m_admits % 16));
+          if (!credit_ok) fail("held beat admitted with no spectrum credit");
+          if (!slot_ok) fail("held beat admitted with no free store slot");
+          m_held = 0;
+          n_held_admits++;
+          admit_model(m_held_beat);
+        end
+      end else if (m_held && cycle >= m_held_from) begin
+        if (credit_ok && slot_ok) fail("held start beat not admitted with a slot and credit free");
+        n_held_waits++;
+        if (!credit_ok) n_credit_blocked++;
+        else if (!slot_ok) n_slot_blocked++;
       end
 
-      if (!handshake && admit) fail("admit without a handshake");
       if (handshake) begin
-        if (sos) begin
-          if (m_open) fail("start beat accepted while a segment is open");
+        if (sos && m_open) begin
+          // Start beat against an open segment: the rest is padded and the
+          // start beat is held.
+          if (admit) fail("admit on a start beat that cuts a segment");
+          if (m_held) fail("second start beat taken while one is held");
+          exp_short++;
+          for (int k = 0; m_open; k++) expect_beat('0, 1, cycle + PAD_LAT + k);
+          m_held = 1;
+          m_held_beat.data = s_axis_tdata;
+          m_held_beat.user = s_axis_tuser;
+          m_held_from = expq[$].due;
+        end else if (sos) begin
+          src_beat_t beat;
+          if (m_held) fail("start beat taken while one is held");
           if (!admit) fail("start beat accepted without admit");
           if (admit_seq != 4'(m_admits))
             fail($sformatf("admit_seq %0d, expected %0d", admit_seq, m_admits % 16));
           if (!credit_ok) fail("admitted with no spectrum credit");
           if (!slot_ok) fail("admitted with no free store slot");
-          m_cfg = cfg_next;
-          m_pindex = s_axis_tuser[`BCPR_TU_PINDEX];
-          m_phase = s_axis_tuser[`BCPR_TU_PHASE];
-          m_seq = m_admits % 16;
-          m_slot = m_admits % SLOTS;
-          m_spec = m_admits % CREDITS;
-          m_admits++;
-          m_open = 1;
-          m_next = 0;
-          n_segments++;
-          last_admit_cycle = cycle;
-          admit_cycles.push_back(cycle);
-          r = window_range(
-            m_cfg[`BCPR_C_S1],
-            m_cfg[`BCPR_C_S2],
-            m_cfg[`BCPR_C_P32],
-            m_cfg[`BCPR_C_ND5],
-            m_cfg[`BCPR_C_START],
-            m_cfg[`BCPR_C_LEN],
-            m_phase,
-            0
-          );
-          if (!r.legal) begin
-            exp_illegal++;
-            n_illegal_seen++;
-          end
-          expect_beat(s_axis_tdata, 0, cycle + BEAT_LAT);
+          beat.data = s_axis_tdata;
+          beat.user = s_axis_tuser;
+          admit_model(beat);
         end else if (m_open) begin
           if (admit) fail("admit on a body beat");
           expect_beat(s_axis_tdata, 0, cycle + BEAT_LAT);
         end else begin
           if (admit) fail("admit on an orphan beat");
+          if (m_held) fail("orphan beat taken while a start beat is held");
+          if (!credit_ok || !slot_ok) fail("orphan beat taken while no segment could be admitted");
           exp_orphan++;
           n_orphans++;
         end
         void'(src_q.pop_front());
       end
 
-      // A start beat that could be admitted must not wait for long.
-      if (s_axis_tvalid && sos && !m_open && !handshake) begin
+      // Between segments any beat waits only while no segment can be admitted.
+      if (s_axis_tvalid && !m_open && !m_held && !handshake) begin
         if (!credit_ok) n_credit_blocked++;
         else if (!slot_ok) n_slot_blocked++;
-        if (credit_ok && slot_ok && (expq.size() == 0 || !expq[$].pad)) stall_run++;
+        if (credit_ok && slot_ok) stall_run++;
         else stall_run = 0;
-        if (stall_run > 2) fail("start beat held off with a slot and a credit free");
+        if (stall_run > 2) fail("beat held off between segments with a slot and a credit free");
       end else begin
         stall_run = 0;
       end
@@ -603,7 +648,8 @@ module tb_seg_buf;
     while (!(m_open && m_next > 4 && cycle - last_admit_cycle > 12)) @(posedge clk);
     @(negedge clk) rst_n <= 1'b0;
     repeat ($urandom_range(2, 4)) @(negedge clk);
-    // A start beat must be accepted in the first cycle after reset.
+    // A start beat offered in the first cycle after reset waits that cycle
+    // out, ready being low, and is admitted in the second.
     source_held = 1;
     src_q.delete();
     src_q.push_back(make_beat(1));
@@ -613,10 +659,13 @@ module tb_seg_buf;
     s_axis_tuser  <= src_q[0].user;
     rst_n         <= 1'b1;
     #1;
-    if (!(admit && s_axis_tready)) fail("start beat not admitted in the first cycle after reset");
+    if (s_axis_tready || admit) fail("start beat taken in the first cycle after reset");
+    @(posedge clk);
+    #1;
+    if (!(admit && s_axis_tready)) fail("start beat not admitted in the second cycle after reset");
     else n_reset_admits++;
     n_resets++;
-    @(posedge clk);
+    @(negedge clk);
     source_held = 0;
   endtask
 
@@ -705,8 +754,11 @@ module tb_seg_buf;
              n_aborted, n_illegal_seen, n_s2_runs, n_s1_only, n_orphans);
     $display("credit-blocked cycles %0d slot-blocked cycles %0d reads %0d resets %0d",
              n_credit_blocked, n_slot_blocked, n_reads, n_resets);
+    $display("held start beats admitted %0d, cycles a held beat waited for a slot or credit %0d",
+             n_held_admits, n_held_waits);
     if (n_aborted == 0 || n_illegal_seen == 0 || n_s2_runs == 0 || n_s1_only == 0 ||
         n_orphans == 0 || n_credit_blocked == 0 || n_slot_blocked == 0 || n_reads == 0 ||
+        n_held_admits == 0 ||
         n_reset_admits != 2)
       fail("a case was not covered");
     if (errors == 0) $display("PASS tb_seg_buf LANES=%0d", LANES);

@@ -81,12 +81,17 @@ module bcpr_top_checker #(
   logic released = 1'b0;
   always @(posedge clk) if (rst_n) released <= 1'b1;
 
+  // The three are registers with a synchronous reset. At the first edge that
+  // samples rst_n low they still hold their earlier values, so the check starts
+  // at the next edge and runs through the first edge with rst_n high. The
+  // message prints the sampled values that the check saw.
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n && released |-> !s_axis_tready && !m_axis_tvalid && !s_apb_pready)
+  assert property (@(posedge clk) !rst_n && released |=> !s_axis_tready && !m_axis_tvalid && !s_apb_pready)
   else begin
     failures++;
-    $error("port active while rst_n is low: s_axis_tready %b m_axis_tvalid %b s_apb_pready %b",
-           s_axis_tready, m_axis_tvalid, s_apb_pready);
+    $error(
+        "port active in reset or in the first cycle after it: s_axis_tready %b m_axis_tvalid %b s_apb_pready %b",
+        $sampled(s_axis_tready), $sampled(m_axis_tvalid), $sampled(s_apb_pready));
   end
 
   a_known :
@@ -232,7 +237,7 @@ module bcpr_top_checker #(
   c_apb_first_cycle :
   cover property (@(posedge clk) first_after_reset && rst_n && s_apb_psel && !s_apb_penable);
   c_sos_first_cycle :
-  cover property (@(posedge clk) first_after_reset && rst_n && s_handshake && s_sos);
+  cover property (@(posedge clk) first_after_reset && rst_n && s_axis_tvalid && s_sos);
 
 endmodule
 

@@ -73,7 +73,7 @@ module bcpr_regs #(
   localparam integer BUSY_COUNT_W = 4;
 
   localparam [CTRL_W-1:0] CTRL_RESET = 6'h3F;
-  localparam [POS_W-1:0] START_RESET = 11'd250;
+  localparam [POS_W-1:0] START_RESET = 11'd304;
   localparam [POS_W-1:0] LEN_RESET = 11'd1440;
   localparam [POS_W:0] SEGMENT_SYMBOLS = `BCPR_NFFT;
   localparam [POS_W-1:0] LEN_MAX = `BCPR_MAX_WINDOW;

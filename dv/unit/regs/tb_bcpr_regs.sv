@@ -12,7 +12,7 @@ module tb_bcpr_regs;
   localparam int INT_BEATS = `BCPR_NFFT / LANES;
   localparam int INT_W = LANES * 4 * `BCPR_INT_W;
   localparam int EST_W = `BCPR_EST_W;
-  localparam logic [31:0] WINDOW_RESET = 32'h05A0_00FA;
+  localparam logic [31:0] WINDOW_RESET = 32'h05A0_0130;
 
   logic                   clk = 1'b0;
   logic                   rst_n = 1'b0;
@@ -409,7 +409,7 @@ module tb_bcpr_regs;
     read_register_check(`BCPR_REG_SEG_OUT, 32'h0);
     read_register_check(`BCPR_REG_ACTIVE_CTRL, 32'h3F);
     read_register_check(`BCPR_REG_ACTIVE_WINDOW, WINDOW_RESET);
-    check("cfg_next after reset", cfg_next, {1'b0, 1'b0, 11'd1440, 11'd250, 6'h3F});
+    check("cfg_next after reset", cfg_next, {1'b0, 1'b0, 11'd1440, 11'd304, 6'h3F});
     check("tbl_bank after reset", tbl_bank, 1);
     check("irq after reset", irq, 0);
     finish_test("reset values", errors_at_start);

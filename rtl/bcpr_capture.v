@@ -82,9 +82,11 @@ module bcpr_capture #(
 
   wire [COUNT_W-1:0] wait_after = wait_reg - {{(COUNT_W - 1) {1'b0}}, seg_done};
   wire [COUNT_W-1:0] next_wait_after = next_wait_reg - {{(COUNT_W - 1) {1'b0}}, seg_done};
+  wire recording = (state_reg == ST_WAIT_INT) || (state_reg == ST_INT);
   wire int_beat = int_valid && ((state_reg == ST_INT) || (state_reg == ST_WAIT_INT && int_first));
   wire int_end = int_beat && int_last;
   wire aborted = int_desc[`BCPR_D_ABORTED];
+  wire next_take = recording && admit && !next_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -95,13 +97,10 @@ module bcpr_capture #(
       seq_reg        <= 4'd0;
       wait_reg       <= {COUNT_W{1'b0}};
       next_valid_reg <= 1'b0;
-      next_seq_reg   <= 4'd0;
-      next_wait_reg  <= {COUNT_W{1'b0}};
       int_row_reg    <= {INT_ADDR_W{1'b0}};
     end else begin
-      done_reg      <= 1'b0;
-      wait_reg      <= wait_after;
-      next_wait_reg <= next_wait_after;
+      done_reg <= 1'b0;
+      wait_reg <= wait_after;
 
       if (int_beat) begin
         int_row_reg <= int_first ? {{(INT_ADDR_W - 1) {1'b0}}, 1'b1} : int_row_reg + 1'b1;
@@ -121,10 +120,8 @@ module bcpr_capture #(
         end
 
         ST_WAIT_INT, ST_INT: begin
-          if (admit && !next_valid_reg) begin
+          if (next_take) begin
             next_valid_reg <= 1'b1;
-            next_seq_reg   <= admit_seq;
-            next_wait_reg  <= admit_wait;
           end
           if (int_beat && !int_last) begin
             state_reg <= ST_INT;
@@ -160,6 +157,17 @@ module bcpr_capture #(
           end
         end
       endcase
+    end
+  end
+
+  // The next segment's sequence number and wait count only mean something
+  // while next_valid_reg is set, which reset clears.
+  always @(posedge clk) begin
+    if (next_take) begin
+      next_seq_reg  <= admit_seq;
+      next_wait_reg <= admit_wait;
+    end else begin
+      next_wait_reg <= next_wait_after;
     end
   end
 
@@ -279,7 +287,5 @@ module bcpr_capture #(
   assign armed = armed_reg;
   assign busy = busy_reg;
   assign done = done_reg;
-
-  wire unused_desc = ^int_desc;
 
 endmodule

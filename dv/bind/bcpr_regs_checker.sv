@@ -25,7 +25,7 @@ module bcpr_regs_checker (
     input logic        p_req,
     input logic        p_we,
     input logic [ 7:0] p_addr,
-    input logic [31:0] p_wdata,
+    input logic [15:0] p_wdata,
     input logic        p_ack,
     input logic        tbl_bank,
     input logic        bank0_admit,
@@ -40,6 +40,8 @@ module bcpr_regs_checker (
     input logic        capture_done,
     input logic [ 3:0] int_seq,
     input logic        int_end,
+    input logic        int_aborted,
+    input logic        admit,
     input logic [ 3:0] capture_seq
 );
 
@@ -132,6 +134,20 @@ module bcpr_regs_checker (
   assert property (int_end |-> int_seq == capture_seq)
   else $error("intensities recorded from another segment");
 
+  // CAPTURE_BUSY rises only at an admission while armed, and falls only when
+  // the capture is done or an aborted segment's intensities have ended.
+  a_busy_rise :
+  assert property (!capture_busy ##1 capture_busy |-> $past(admit && capture_armed))
+  else $error("CAPTURE_BUSY set without an admission");
+  a_busy_fall :
+  assert property (capture_busy ##1 !capture_busy |-> capture_done || $past(
+      int_end && int_aborted && !admit
+  ))
+  else $error("CAPTURE_BUSY cleared before the capture ended");
+  a_abort_rearms :
+  assert property (capture_busy && int_end && int_aborted |=> capture_armed)
+  else $error("capture disarmed by an aborted segment");
+
 endmodule
 
 bind bcpr_regs bcpr_regs_checker u_regs_checker (
@@ -172,5 +188,7 @@ bind bcpr_regs bcpr_regs_checker u_regs_checker (
     .capture_done      (capture_done),
     .int_seq           (int_desc[`BCPR_D_SEQ]),
     .int_end           (u_capture.int_end),
+    .int_aborted       (int_desc[`BCPR_D_ABORTED]),
+    .admit             (admit),
     .capture_seq       (u_capture.seq_reg)
 );

@@ -27,7 +27,7 @@ module bcpr_regs_formal #(
     input logic                           d_ack,
     input logic [                   31:0] d_rdata,
     input logic                           p_ack,
-    input logic [                   31:0] p_rdata,
+    input logic [                   15:0] p_rdata,
     input logic                           int_valid,
     input logic [LANES*4*`BCPR_INT_W-1:0] int_data,
     input logic                           int_first,
@@ -53,7 +53,8 @@ module bcpr_regs_formal #(
   logic c_req, c_we, d_req, d_we, p_req, p_we;
   logic [13:0] c_addr, d_addr;
   logic [7:0] p_addr;
-  logic [31:0] c_wdata, d_wdata, p_wdata;
+  logic [31:0] c_wdata, d_wdata;
+  logic [15:0] p_wdata;
 
   bcpr_regs #(
       .LANES(LANES)
@@ -66,7 +67,6 @@ module bcpr_regs_formal #(
       .s_apb_paddr       (s_apb_paddr),
       .s_apb_pwdata      (s_apb_pwdata),
       .s_apb_pstrb       (s_apb_pstrb),
-      .s_apb_pprot       (s_apb_pprot),
       .s_apb_prdata      (s_apb_prdata),
       .s_apb_pready      (s_apb_pready),
       .s_apb_pslverr     (s_apb_pslverr),

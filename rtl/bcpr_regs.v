@@ -14,7 +14,6 @@ module bcpr_regs #(
     input  wire [`BCPR_APB_ADDR_W-1:0] s_apb_paddr,
     input  wire [                31:0] s_apb_pwdata,
     input  wire [                 3:0] s_apb_pstrb,
-    input  wire [                 2:0] s_apb_pprot,
     output wire [                31:0] s_apb_prdata,
     output wire                        s_apb_pready,
     output wire                        s_apb_pslverr,
@@ -42,9 +41,9 @@ module bcpr_regs #(
     output wire        p_req,
     output wire        p_we,
     output wire [ 7:0] p_addr,
-    output wire [31:0] p_wdata,
+    output wire [15:0] p_wdata,
     input  wire        p_ack,
-    input  wire [31:0] p_rdata,
+    input  wire [15:0] p_rdata,
 
     // CAPTURE STREAMS
     input wire                           int_valid,
@@ -193,7 +192,7 @@ module bcpr_regs #(
 
   // The decision and every register effect are taken in the setup cycle, and
   // the response follows in the access cycle without wait states.
-  wire access_start = (state_reg == ST_IDLE) && s_apb_psel;
+  wire access_start = (state_reg == ST_IDLE) && s_apb_psel && !s_apb_penable;
   wire reg_write = access_start && !access_error && reg_hit && write;
   wire commit_accept = reg_write && (reg_index == IDX_COMMIT) && s_apb_pwdata[0];
   wire arm = reg_write && (reg_index == IDX_CAPTURE) && s_apb_pwdata[0];
@@ -235,7 +234,7 @@ module bcpr_regs #(
   wire table_ack = (table_req_reg[TBL_C] && c_ack) || (table_req_reg[TBL_D] && d_ack) ||
       (table_req_reg[TBL_P] && p_ack);
   wire [31:0] table_rdata = table_req_reg[TBL_C] ? c_rdata :
-      table_req_reg[TBL_D] ? d_rdata : p_rdata;
+      table_req_reg[TBL_D] ? d_rdata : {16'd0, p_rdata};
 
   // ACCESS SEQUENCE
   always @(posedge clk) begin
@@ -479,9 +478,6 @@ module bcpr_regs #(
   assign p_req         = table_req_reg[TBL_P];
   assign p_we          = table_we_reg;
   assign p_addr        = table_addr_reg[7:0];
-  assign p_wdata       = table_wdata_reg;
-
-  // PENABLE and PPROT take no part in the decision, see the APB checker
-  wire unused_apb = ^{s_apb_penable, s_apb_pprot};
+  assign p_wdata       = table_wdata_reg[15:0];
 
 endmodule

@@ -24,7 +24,6 @@ module tb_bcpr_regs;
   logic [           19:0] paddr = '0;
   logic [           31:0] pwdata = '0;
   logic [            3:0] pstrb = '0;
-  logic [            2:0] pprot = '0;
   logic [           31:0] prdata;
   logic                   pready;
   logic                   pslverr;
@@ -39,9 +38,11 @@ module tb_bcpr_regs;
   logic c_we, d_we, p_we;
   logic [13:0] c_addr, d_addr;
   logic [7:0] p_addr;
-  logic [31:0] c_wdata, d_wdata, p_wdata;
+  logic [31:0] c_wdata, d_wdata;
+  logic [15:0] p_wdata;
   logic c_ack = 1'b0, d_ack = 1'b0, p_ack = 1'b0;
-  logic [31:0] c_rdata = '0, d_rdata = '0, p_rdata = '0;
+  logic [31:0] c_rdata = '0, d_rdata = '0;
+  logic [            15:0] p_rdata = '0;
   logic                    int_valid = 1'b0;
   logic [       INT_W-1:0] int_data = '0;
   logic                    int_first = 1'b0;
@@ -72,7 +73,6 @@ module tb_bcpr_regs;
       .s_apb_paddr       (paddr),
       .s_apb_pwdata      (pwdata),
       .s_apb_pstrb       (pstrb),
-      .s_apb_pprot       (pprot),
       .s_apb_prdata      (prdata),
       .s_apb_pready      (pready),
       .s_apb_pslverr     (pslverr),
@@ -265,10 +265,9 @@ module tb_bcpr_regs;
       p_ack <= 1'b1;
       table_requests++;
       if (p_we) begin
-        p_mem[tbl_bank][p_addr] <= p_wdata;
-        if (p_wdata[31:16] != 0) fail("pilot write with nonzero upper bits");
+        p_mem[tbl_bank][p_addr] <= {16'd0, p_wdata};
       end else begin
-        p_rdata <= p_mem[tbl_bank][p_addr];
+        p_rdata <= p_mem[tbl_bank][p_addr][15:0];
       end
     end
   end
@@ -495,9 +494,18 @@ module tb_bcpr_regs;
     write_err(`BCPR_REG_IRQ_EN, 32'h7F, 4'hE);
     write_err(`BCPR_C_TABLE_BASE, 32'h1234, 4'h3);
     write_err(`BCPR_REG_COMMIT, 32'h1, 4'h1);
+    write_err(`BCPR_REG_CAPTURE, 32'h1, 4'h3);
+    write_err(`BCPR_REG_ID, 32'h0, 4'h8);
+    write_err(`BCPR_D_TABLE_BASE + 20'h4, 32'h5678, 4'hC);
+    write_err(`BCPR_P_TABLE_BASE + 20'h10, 32'h9ABC, 4'h8);
+    write_err(`BCPR_CAP_INT_BASE + 20'h8, 32'h0, 4'h1);
+    write_err(`BCPR_CAP_EST_BASE + 20'h4, 32'h0, 4'h7);
+    write_err(20'h00030, 32'h0, 4'h3);
+    write_err(20'h50000, 32'h0, 4'h0);
     read_register_check(`BCPR_REG_CTRL, 32'h3F);
     read_register_check(`BCPR_REG_IRQ_EN, 32'h0);
     read_register_check(`BCPR_REG_STATUS, 32'h0);
+    read_register_check(`BCPR_REG_EVENTS, 32'h0);
     if (table_requests != requests) fail("a refused table write reached a table");
 
     // writes to the capture memory
@@ -796,9 +804,16 @@ module tb_bcpr_regs;
     read_err(`BCPR_CAP_INT_BASE + 8);
     send_intensities(seq_a, 1'b1, 1'b0);
     status_check("re-armed after abort", ST_ARMED | ST_BUSY, ST_ARMED);
+    read_err(`BCPR_CAP_INT_BASE + 12);
+    read_err(`BCPR_CAP_EST_BASE);
+    write_ok(`BCPR_REG_CAPTURE, 32'h1);
+    repeat (20) @(posedge clk);
+    status_check("still armed until the next admission", ST_ARMED | ST_BUSY, ST_ARMED);
+    check("no CAPTURE_DONE for an aborted segment", irq, 0);
 
     // the next one is recorded, while a later one and other estimates pass by
     do_admit(seq_b);
+    status_check("busy again at the next admission", ST_ARMED | ST_BUSY, ST_ARMED | ST_BUSY);
     fork
       send_intensities(seq_b, 1'b0, 1'b1);
       begin

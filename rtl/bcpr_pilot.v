@@ -11,9 +11,6 @@ module bcpr_pilot #(
     input wire                                  y_valid,
     input wire [LANES*8*`BCPR_OUT_SAMPLE_W-1:0] y_data,
     input wire                                  y_first,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire                                  y_last,   // the end is desc LAST
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [                          10:0] y_index,
     input wire [              `BCPR_DESC_W-1:0] y_desc,
 
@@ -22,9 +19,9 @@ module bcpr_pilot #(
     input  wire        p_req,
     input  wire        p_we,
     input  wire [ 7:0] p_addr,
-    input  wire [31:0] p_wdata,
+    input  wire [15:0] p_wdata,
     output wire        p_ack,
-    output wire [31:0] p_rdata,
+    output wire [15:0] p_rdata,
 
     output wire s2_idle,
 
@@ -86,26 +83,31 @@ module bcpr_pilot #(
   reg     [            10:0] win_last_reg;  // s + W - 1
   reg     [            10:0] last_reg;  // e
   reg     [ LINE_ADDR_W-1:0] line_delay_reg;  // y delay in beats plus 3
-  reg     [             6:0] symbol_delay;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire    [             6:0] line_delay;  // upper bits clear at LANES 4
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg     [ LINE_ADDR_W-1:0] line_delay;
   wire                       segment_start;
 
   assign segment_start = y_valid && y_first;
+
+  // Y delay in beats plus 3, by P and N_d: (N'_d + 1) P - P/2 symbols
+  localparam integer DELAY_P16_ND3_INT = 24 / LANES + 3;
+  localparam integer DELAY_P16_ND5_INT = 40 / LANES + 3;
+  localparam integer DELAY_P32_ND3_INT = 48 / LANES + 3;
+  localparam integer DELAY_P32_ND5_INT = MAX_DELAY + 3;
+  localparam [LINE_ADDR_W-1:0] DELAY_P16_ND3 = DELAY_P16_ND3_INT[LINE_ADDR_W-1:0];
+  localparam [LINE_ADDR_W-1:0] DELAY_P16_ND5 = DELAY_P16_ND5_INT[LINE_ADDR_W-1:0];
+  localparam [LINE_ADDR_W-1:0] DELAY_P32_ND3 = DELAY_P32_ND3_INT[LINE_ADDR_W-1:0];
+  localparam [LINE_ADDR_W-1:0] DELAY_P32_ND5 = DELAY_P32_ND5_INT[LINE_ADDR_W-1:0];
 
   always @* begin
     case ({
       y_desc[`BCPR_D_P32], y_desc[`BCPR_D_ND5]
     })
-      2'b00:   symbol_delay = 7'd24;
-      2'b01:   symbol_delay = 7'd40;
-      2'b10:   symbol_delay = 7'd48;
-      default: symbol_delay = 7'd80;
+      2'b00:   line_delay = DELAY_P16_ND3;
+      2'b01:   line_delay = DELAY_P16_ND5;
+      2'b10:   line_delay = DELAY_P32_ND3;
+      default: line_delay = DELAY_P32_ND5;
     endcase
   end
-
-  assign line_delay = (symbol_delay >> LANE_SHIFT) + 7'd3;
 
   always @(posedge clk) begin
     if (segment_start) begin
@@ -118,7 +120,7 @@ module bcpr_pilot #(
       start_reg      <= y_desc[`BCPR_D_START];
       win_last_reg   <= y_desc[`BCPR_D_START] + y_desc[`BCPR_D_LEN] - 11'd1;
       last_reg       <= y_desc[`BCPR_D_LAST];
-      line_delay_reg <= line_delay[LINE_ADDR_W-1:0];
+      line_delay_reg <= line_delay;
     end
   end
 
@@ -185,12 +187,10 @@ module bcpr_pilot #(
   reg [       LANES-1:0] pilot_pos;
   reg [       LANES-1:0] push_lane;
   reg [LANES*FLAG_W-1:0] flags;
-  reg [      LANE_W-1:0] pilot_lane;
   reg [             6:0] pilot_number;
   reg [            11:0] lane_diff;
 
   always @* begin
-    pilot_lane   = {LANE_W{1'b0}};
     pilot_number = 7'd0;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       lane_diff = diff_s2_reg[12*lane+:12];
@@ -202,14 +202,12 @@ module bcpr_pilot #(
         p32_reg ? {~lane_diff[4], lane_diff[3:0]} : {1'b0, ~lane_diff[3], lane_diff[2:0]}
       };
       if (push_lane[lane]) begin
-        pilot_lane   = lane[LANE_W-1:0];
         pilot_number = p32_reg ? lane_diff[11:5] : lane_diff[10:4];
       end
     end
   end
 
   reg              has_pilot_s3_reg;
-  reg [LANE_W-1:0] pilot_lane_s3_reg;
   reg [       6:0] number_s3_reg;
   reg [LINE_W-1:0] line_in_reg;
 
@@ -222,9 +220,8 @@ module bcpr_pilot #(
   end
 
   always @(posedge clk) begin
-    pilot_lane_s3_reg <= pilot_lane;
-    number_s3_reg     <= pilot_number;
-    line_in_reg       <= {flags, data_s2_reg};
+    number_s3_reg <= pilot_number;
+    line_in_reg   <= {flags, data_s2_reg};
   end
 
   // Y DELAY
@@ -245,12 +242,6 @@ module bcpr_pilot #(
   wire [        15:0] symbols;
   reg                 has_pilot_s4_reg;
   reg                 has_pilot_s5_reg;
-  reg  [  LANE_W-1:0] pilot_lane_s4_reg;
-  reg  [  LANE_W-1:0] pilot_lane_s5_reg;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg                 has_pilot_s6_reg;  // lane selection only, unused at LANES 1
-  reg  [  LANE_W-1:0] pilot_lane_s6_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg  [         6:0] number_s4_reg;
   reg  [         6:0] number_s5_reg;
   reg  [SYMBOL_W-1:0] sample_s4_reg;
@@ -275,32 +266,69 @@ module bcpr_pilot #(
     if (!rst_n) begin
       has_pilot_s4_reg <= 1'b0;
       has_pilot_s5_reg <= 1'b0;
-      has_pilot_s6_reg <= 1'b0;
     end else begin
       has_pilot_s4_reg <= has_pilot_s3_reg;
       has_pilot_s5_reg <= has_pilot_s4_reg;
-      has_pilot_s6_reg <= has_pilot_s5_reg;
     end
   end
 
   wire [SYMBOL_W-1:0] pilot_sample;
+  wire [   LANES-1:0] older_lanes;
 
+  // PILOT LANE
+  // The lane of a beat's pilot picks the pilot sample at stage 3 and, at
+  // stage 6, the lanes before the pilot that still need the older estimates.
+  // The stage-6 flag only steers the estimate select of a w beat, which never
+  // comes within the pipeline depth of a reset, so it needs no reset. LANES 1
+  // has a single lane and no lane before the pilot.
   generate
-    if (LANES == 1) begin : g_one_lane
-      assign pilot_sample = line_in_reg[SYMBOL_W-1:0];
-    end else begin : g_lane_select
+    if (LANES > 1) begin : g_pilot_lane
+      reg     [LANE_W-1:0] pilot_lane;
+      reg     [LANE_W-1:0] pilot_lane_s3_reg;
+      reg     [LANE_W-1:0] pilot_lane_s4_reg;
+      reg     [LANE_W-1:0] pilot_lane_s5_reg;
+      reg     [LANE_W-1:0] pilot_lane_s6_reg;
+      reg                  has_pilot_s6_reg;
+      integer              scan;
+      genvar lane_older;
+
+      always @* begin
+        pilot_lane = {LANE_W{1'b0}};
+        for (scan = 0; scan < LANES; scan = scan + 1) begin
+          if (push_lane[scan]) begin
+            pilot_lane = scan[LANE_W-1:0];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        pilot_lane_s3_reg <= pilot_lane;
+        pilot_lane_s4_reg <= pilot_lane_s3_reg;
+        pilot_lane_s5_reg <= pilot_lane_s4_reg;
+        pilot_lane_s6_reg <= pilot_lane_s5_reg;
+        has_pilot_s6_reg  <= has_pilot_s5_reg;
+      end
+
       assign pilot_sample = line_in_reg[SYMBOL_W*pilot_lane_s3_reg+:SYMBOL_W];
+
+      for (lane_older = 0; lane_older < LANES; lane_older = lane_older + 1) begin : g_older
+        if (lane_older == LANES - 1) begin : g_last
+          assign older_lanes[lane_older] = 1'b0;  // no pilot after the last lane
+        end else begin : g_before
+          assign older_lanes[lane_older] = has_pilot_s6_reg && (lane_older < pilot_lane_s6_reg);
+        end
+      end
+    end else begin : g_one_lane
+      assign pilot_sample = line_in_reg[SYMBOL_W-1:0];
+      assign older_lanes  = 1'b0;
     end
   endgenerate
 
   always @(posedge clk) begin
-    pilot_lane_s4_reg <= pilot_lane_s3_reg;
-    pilot_lane_s5_reg <= pilot_lane_s4_reg;
-    pilot_lane_s6_reg <= pilot_lane_s5_reg;
-    number_s4_reg     <= number_s3_reg;
-    number_s5_reg     <= number_s4_reg;
-    sample_s4_reg     <= pilot_sample;
-    sample_s5_reg     <= sample_s4_reg;
+    number_s4_reg <= number_s3_reg;
+    number_s5_reg <= number_s4_reg;
+    sample_s4_reg <= pilot_sample;
+    sample_s5_reg <= sample_s4_reg;
   end
 
   // PRELIMINARY ESTIMATES
@@ -378,19 +406,12 @@ module bcpr_pilot #(
   // that beat's pilot still needs the previous set, one entry further down.
   // Slot j takes entry 4 - j at N_d = 5 and 3 - j at N_d = 3.
   wire [LANES*SLOTS*PILOT_W-1:0] lane_est;
-
   genvar lane_index;
   genvar slot_index;
   genvar comp_index;
   generate
     for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin : g_lane
-      wire older;
-
-      if (lane_index == LANES - 1) begin : g_last
-        assign older = 1'b0;  // no pilot after the last lane
-      end else begin : g_before
-        assign older = has_pilot_s6_reg && (lane_index < pilot_lane_s6_reg);
-      end
+      wire older = older_lanes[lane_index];
 
       for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_slot
         wire [PILOT_W-1:0] wide = older ? ring_reg[5-slot_index] : ring_reg[4-slot_index];

@@ -17,8 +17,9 @@ module bcpr_pilot_delay #(
 
   reg  [ ADDR_W-1:0] count_reg;
   reg  [  WIDTH-1:0] hold_reg;
+  // Bit 0 of the read position is always clear, as pairs start at even positions
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ ADDR_W-1:0] read_position;  // pairs start at even positions
+  wire [ ADDR_W-1:0] read_position;
   /* verilator lint_on UNUSEDSIGNAL */
   wire               write_phase;
   wire [ ADDR_W-2:0] ram_addr;

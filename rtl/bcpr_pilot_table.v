@@ -15,11 +15,9 @@ module bcpr_pilot_table (
     input  wire        p_req,
     input  wire        p_we,
     input  wire [ 7:0] p_addr,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [31:0] p_wdata,   // upper bits read back as zero
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [15:0] p_wdata,
     output wire        p_ack,
-    output wire [31:0] p_rdata
+    output wire [15:0] p_rdata
 );
 
   localparam integer ENTRIES = `BCPR_PILOT_DEPTH;
@@ -71,7 +69,7 @@ module bcpr_pilot_table (
       write_reg <= p_we;
       bank_reg  <= tbl_bank;
       entry_reg <= p_addr;
-      wdata_reg <= p_wdata[SYMBOL_W-1:0];
+      wdata_reg <= p_wdata;
     end
   end
 
@@ -88,6 +86,6 @@ module bcpr_pilot_table (
   end
 
   assign p_ack   = ack_reg;
-  assign p_rdata = {{(32 - SYMBOL_W) {1'b0}}, rdata_reg};
+  assign p_rdata = rdata_reg;
 
 endmodule

@@ -13,7 +13,7 @@ module bcpr_pilot_checker #(
     input logic                    p_req,
     input logic                    p_we,
     input logic [             7:0] p_addr,
-    input logic [            31:0] p_wdata,
+    input logic [            15:0] p_wdata,
     input logic                    p_ack,
     input logic                    s2_idle,
     input logic                    w_valid,
@@ -124,7 +124,8 @@ bind bcpr_pilot bcpr_pilot_checker #(
     .rst_n    (rst_n),
     .y_valid  (y_valid),
     .y_first  (y_first),
-    .y_last   (y_last),
+    // the y stream ends with the beat that holds e, the descriptor's LAST
+    .y_last   (y_valid && (y_index == (y_desc[`BCPR_D_LAST] & ~11'(LANES - 1)))),
     .y_index  (y_index),
     .p_req    (p_req),
     .p_we     (p_we),

@@ -28,9 +28,9 @@ module tb_pilot;
   logic                  p_req = 1'b0;
   logic                  p_we = 1'b0;
   logic [           7:0] p_addr = '0;
-  logic [          31:0] p_wdata = '0;
+  logic [          15:0] p_wdata = '0;
   logic                  p_ack;
-  logic [          31:0] p_rdata;
+  logic [          15:0] p_rdata;
   logic                  s2_idle;
   logic                  w_valid;
   logic [    BEAT_W-1:0] w_y;
@@ -54,7 +54,8 @@ module tb_pilot;
   initial void'($value$plusargs("timeout_cycles=%d", watchdog_limit));
   always @(posedge clk) begin
     watchdog_cycles <= watchdog_cycles + 1;
-    if (watchdog_cycles > watchdog_limit) $fatal(1, "watchdog: no end after %0d cycles", watchdog_limit);
+    if (watchdog_cycles > watchdog_limit)
+      $fatal(1, "watchdog: no end after %0d cycles", watchdog_limit);
   end
 
   bcpr_pilot #(
@@ -65,7 +66,6 @@ module tb_pilot;
       .y_valid  (y_valid),
       .y_data   (y_data),
       .y_first  (y_first),
-      .y_last   (y_last),
       .y_index  (y_index),
       .y_desc   (y_desc),
       .tbl_bank (tbl_bank),
@@ -221,6 +221,16 @@ module tb_pilot;
     capture_t capture;
     int expected_w;
     int expected_captures;
+    w_beat_t seg_w[$];
+    capture_t seg_cap[$];
+    w_beat_t last_w[$];
+    capture_t last_cap[$];
+    logic [10:0] last_index_q[$];
+    logic [BEAT_W-1:0] last_data_q[$];
+    logic [DESC_W-1:0] last_desc;
+    int last_beats;
+    int last_gap;
+    int cut;
 
     expected_w = 0;
     expected_captures = 0;
@@ -239,9 +249,9 @@ module tb_pilot;
       p_we = we[0];
       tbl_bank = bank[0];
       p_addr = entry[7:0];
-      p_wdata = wdata;
+      p_wdata = wdata[15:0];
       do @(posedge clk); while (!p_ack);
-      if (!we[0] && p_rdata !== rdata)
+      if (!we[0] && {16'd0, p_rdata} !== rdata)
         fail($sformatf("table read %0d bank %0d: %h expected %h", entry, bank, p_rdata, rdata));
       @(negedge clk);
       p_req = 1'b0;
@@ -281,13 +291,27 @@ module tb_pilot;
         beat.first = (i == 0);
         beat.last = (i == expected - 1);
         w_q.push_back(beat);
+        if (i == 0) seg_w.delete();
+        seg_w.push_back(beat);
       end
+      seg_cap.delete();
       for (int i = 0; i < capture_count; i++) begin
         if ($fscanf(
                 fd, "%s %h %h %h", tag, capture.index, capture.est, capture.seq
             ) != 4 || tag != "C")
           $fatal(1, "bad capture record");
         cap_q.push_back(capture);
+        seg_cap.push_back(capture);
+      end
+      // the segment with the longest w stream is replayed around a reset
+      if (expected > last_w.size()) begin
+        last_w = seg_w;
+        last_cap = seg_cap;
+        last_index_q = index_q;
+        last_data_q = data_q;
+        last_desc = desc;
+        last_beats = beats;
+        last_gap = gap;
       end
       expected_w += expected;
       expected_captures += capture_count;
@@ -319,6 +343,79 @@ module tb_pilot;
     repeat (20) @(negedge clk);
     if (w_q.size() != 0) fail($sformatf("%0d w beats missing", w_q.size()));
     if (cap_q.size() != 0) fail($sformatf("%0d captures missing", cap_q.size()));
+
+    // RESET IN MID-SEGMENT
+    // The longest segment is sent again and cut by a reset once its w beats have
+    // begun. During and after the reset y_index rests on the window's first
+    // beat, at a pilot position, so that stale pipeline state would start a
+    // w stream or a capture if any valid survived the reset.
+    segment_desc[segment] = last_desc;
+    foreach (last_w[i]) begin
+      beat = last_w[i];
+      beat.segment = segment;
+      w_q.push_back(beat);
+    end
+    foreach (last_cap[i]) cap_q.push_back(last_cap[i]);
+    @(negedge clk);
+    segment_start[segment] = cycle;
+    cut = 0;
+    for (int i = 0; i < last_beats; i++) begin
+      y_valid = 1'b1;
+      y_first = (i == 0);
+      y_last  = (i == last_beats - 1);
+      y_index = last_index_q[i];
+      y_data  = last_data_q[i];
+      y_desc  = last_desc;
+      @(negedge clk);
+      if (w_beats > expected_w + 2) begin
+        cut = i;
+        break;
+      end
+    end
+    if (cut == 0) fail("the reset did not cut a w stream");
+    rst_n   = 1'b0;
+    y_valid = 1'b0;
+    y_first = 1'b0;
+    y_last  = 1'b0;
+    y_index = last_desc[`BCPR_D_START] & ~(LANES - 1);
+    @(negedge clk);
+    w_q.delete();
+    cap_q.delete();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (200) begin
+      if (!s2_idle) fail("s2_idle low after reset with no y beat");
+      @(negedge clk);
+    end
+    segment++;
+
+    // and once more in full after the reset
+    segment_desc[segment] = last_desc;
+    foreach (last_w[i]) begin
+      beat = last_w[i];
+      beat.segment = segment;
+      w_q.push_back(beat);
+    end
+    foreach (last_cap[i]) cap_q.push_back(last_cap[i]);
+    repeat (last_gap) @(negedge clk);
+    segment_start[segment] = cycle;
+    for (int i = 0; i < last_beats; i++) begin
+      y_valid = 1'b1;
+      y_first = (i == 0);
+      y_last  = (i == last_beats - 1);
+      y_index = last_index_q[i];
+      y_data  = last_data_q[i];
+      y_desc  = last_desc;
+      @(negedge clk);
+    end
+    y_valid = 1'b0;
+    y_first = 1'b0;
+    y_last  = 1'b0;
+    segment++;
+    while (!s2_idle) @(negedge clk);
+    repeat (20) @(negedge clk);
+    if (w_q.size() != 0) fail($sformatf("%0d w beats missing after reset", w_q.size()));
+    if (cap_q.size() != 0) fail($sformatf("%0d captures missing after reset", cap_q.size()));
     $display("%0d segments, %0d w beats, %0d captures", segment, w_beats, captures);
     $display("%0d passed, %0d failed", errors == 0 ? 1 : 0, errors == 0 ? 0 : 1);
     if (errors != 0) $fatal(1, "%0d errors", errors);

@@ -66,7 +66,6 @@ module bcpr_out_formal #(
       .rst_n        (rst_n),
       .z_valid      (z_valid),
       .z_data       (z_data),
-      .z_lane_en    (1'b1),
       .z_pilot      (watched_in ? watch_pilot : z_pilot),
       .z_first      (z_first),
       .z_last       (z_last),

@@ -10,7 +10,6 @@ module bcpr_out #(
     // STAGE-2 OUTPUT
     input wire                                  z_valid,
     input wire [LANES*8*`BCPR_OUT_SAMPLE_W-1:0] z_data,
-    input wire [                     LANES-1:0] z_lane_en,
     input wire [                     LANES-1:0] z_pilot,
     input wire                                  z_first,
     input wire                                  z_last,
@@ -58,9 +57,6 @@ module bcpr_out #(
   wire [           POS_W-1:0] desc_start = z_desc[`BCPR_D_START];
   wire [      LANE_SEL_W-1:0] start_lane;
 
-  // lane_en only marks the partial beats, which the rotation recovers from START
-  wire                        unused_inputs = ^{z_lane_en, z_desc, desc_start};
-
   genvar lane_index;
   generate
     if (LANES > 1) begin : g_start_lane
@@ -77,13 +73,10 @@ module bcpr_out #(
     end
   endgenerate
 
+  // These are the window's own settings, loaded with its first beat before
+  // any beat of it is used, so they carry no reset.
   always @(posedge clk) begin
-    if (!rst_n) begin
-      source_lane_reg <= {LANES * LANE_SEL_W{1'b0}};
-      from_held_reg   <= {LANES{1'b0}};
-      rotated_reg     <= 1'b0;
-      bank_reg        <= 1'b0;
-    end else if (z_valid && z_first) begin
+    if (z_valid && z_first) begin
       source_lane_reg <= source_lane_next;
       from_held_reg   <= from_held_next;
       rotated_reg     <= start_lane != 0;
@@ -103,17 +96,16 @@ module bcpr_out #(
   always @(posedge clk) begin
     if (!rst_n) begin
       in_valid_reg <= 1'b0;
-      in_first_reg <= 1'b0;
-      in_last_reg  <= 1'b0;
     end else begin
       in_valid_reg <= z_valid;
-      in_first_reg <= z_valid && z_first;
-      in_last_reg  <= z_valid && z_last;
     end
   end
 
+  // The first and last flags are read only with in_valid_reg, like the data.
   always @(posedge clk) begin
     if (z_valid) begin
+      in_first_reg <= z_first;
+      in_last_reg  <= z_last;
       in_data_reg  <= z_data;
       in_pilot_reg <= z_pilot;
     end
@@ -181,8 +173,8 @@ module bcpr_out #(
   wire               skid_ready;
   wire               pop = fifo_valid && skid_ready;
 
-  // Occupancy is tracked by the credit counter, which also covers reservations.
-  wire               unused_fifo_status = ^{fifo_count, fifo_full};
+  // Occupancy is tracked by the credit counter, which also covers
+  // reservations, so the FIFO's count and full flag are left to its checker.
 
   bcpr_fifo_pr #(
       .WIDTH(ENTRY_W),

@@ -9,7 +9,6 @@ module bcpr_out_checker #(
     input logic               clk,
     input logic               rst_n,
     input logic               z_valid,
-    input logic [  LANES-1:0] z_lane_en,
     input logic               z_first,
     input logic               z_last,
     input logic               s2_start,
@@ -50,15 +49,6 @@ module bcpr_out_checker #(
   a_z_gapless :
   assert property (z_valid && !z_last |=> z_valid)
   else $error("gap inside a window's z beats");
-  a_z_lanes_full :
-  assert property (z_valid && !z_first && !z_last |-> &z_lane_en)
-  else $error("idle lane inside a window");
-  a_z_lanes_first :
-  assert property (z_valid && z_first |-> z_lane_en[LANES-1])
-  else $error("last lane idle on a window's first beat");
-  a_z_lanes_last :
-  assert property (z_valid && z_last |-> z_lane_en[0])
-  else $error("lane 0 idle on a window's last beat");
 
   // CREDITS AND FIFO
   logic [12:0] outstanding_reg;  // beats reserved and not yet pushed
@@ -98,7 +88,6 @@ bind bcpr_out bcpr_out_checker #(
     .clk           (clk),
     .rst_n         (rst_n),
     .z_valid       (z_valid),
-    .z_lane_en     (z_lane_en),
     .z_first       (z_first),
     .z_last        (z_last),
     .s2_start      (s2_start),

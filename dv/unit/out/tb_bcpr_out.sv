@@ -21,7 +21,6 @@ module tb_bcpr_out;
   logic                    rst_n = 1'b0;
   logic                    z_valid = 1'b0;
   logic [      BEAT_W-1:0] z_data = '0;
-  logic [       LANES-1:0] z_lane_en = '0;
   logic [       LANES-1:0] z_pilot = '0;
   logic                    z_first = 1'b0;
   logic                    z_last = 1'b0;
@@ -46,7 +45,6 @@ module tb_bcpr_out;
       .rst_n        (rst_n),
       .z_valid      (z_valid),
       .z_data       (z_data),
-      .z_lane_en    (z_lane_en),
       .z_pilot      (z_pilot),
       .z_first      (z_first),
       .z_last       (z_last),
@@ -64,9 +62,10 @@ module tb_bcpr_out;
   );
 
   // SEGMENT PLAN
-  int plan_start[SEGMENTS];
-  int plan_len  [SEGMENTS];
-  bit plan_bank [SEGMENTS];
+  // one more entry for the window sent after the reset
+  int plan_start[SEGMENTS+1];
+  int plan_len  [SEGMENTS+1];
+  bit plan_bank [SEGMENTS+1];
 
   typedef struct {
     logic [BEAT_W-1:0]  data;
@@ -83,6 +82,7 @@ module tb_bcpr_out;
   int done_count = 0;
   int credit_waits = 0;
   int stall_pct = 20;
+  bit sink_hold = 1'b0;
   int reserved_count = 0;
   int reserve_cycle[SEGMENTS];
 
@@ -175,7 +175,6 @@ module tb_bcpr_out;
           automatic int k = LANES * b + t;
           automatic bit in_window = (k >= plan_start[n]) && (k < plan_start[n] + plan_len[n]);
           z_data[t*LANE_W+:LANE_W] <= in_window ? symbol_data[k] : random_lane();
-          z_lane_en[t] <= in_window;
           z_pilot[t] <= in_window ? symbol_pilot[k] : $urandom_range(0, 1);
         end
         if (b == first_beat) begin
@@ -194,9 +193,55 @@ module tb_bcpr_out;
     end
   end
 
+  // Z BEATS OF ONE WINDOW, FOR THE RESET TEST
+  task automatic send_window(input int start, input int len, input bit bank, input bit keep,
+                             input int cut_after);
+    int first_beat;
+    int last_beat;
+    logic [`BCPR_DESC_W-1:0] desc;
+    logic [LANE_W-1:0] symbol_data[`BCPR_NFFT];
+    bit symbol_pilot[`BCPR_NFFT];
+    first_beat = start / LANES;
+    last_beat  = (start + len - 1) / LANES;
+    for (int k = first_beat * LANES; k < (last_beat + 1) * LANES; k++) begin
+      symbol_data[k]  = random_lane();
+      symbol_pilot[k] = ($urandom_range(0, 1) == 0);
+    end
+    if (keep) begin
+      for (int j = 0; j < len / LANES; j++) begin
+        beat_t beat;
+        for (int t = 0; t < LANES; t++) begin
+          beat.data[t*LANE_W+:LANE_W] = symbol_data[start+LANES*j+t];
+          beat.user[t*8+:8] = {8{symbol_pilot[start+LANES*j+t]}};
+        end
+        beat.last = (j == len / LANES - 1);
+        expected.push_back(beat);
+      end
+    end
+    for (int word = 0; word < 3; word++) desc[word*32+:32] = $urandom;
+    desc[`BCPR_D_START] = start;
+    desc[`BCPR_D_LEN]   = len;
+    desc[`BCPR_D_BANK]  = bank;
+    for (int b = first_beat; b <= last_beat; b++) begin
+      if (b - first_beat == cut_after) break;
+      z_valid <= 1'b1;
+      z_first <= (b == first_beat);
+      z_last  <= (b == last_beat);
+      z_desc  <= desc;
+      for (int t = 0; t < LANES; t++) begin
+        z_data[t*LANE_W+:LANE_W] <= symbol_data[LANES*b+t];
+        z_pilot[t] <= symbol_pilot[LANES*b+t];
+      end
+      @(posedge clk);
+    end
+    z_valid <= 1'b0;
+    z_first <= 1'b0;
+    z_last  <= 1'b0;
+  endtask
+
   // SINK
   always @(posedge clk) begin
-    m_axis_tready <= ($urandom_range(0, 99) >= stall_pct);
+    m_axis_tready <= !sink_hold && ($urandom_range(0, 99) >= stall_pct);
   end
 
   initial begin
@@ -286,11 +331,71 @@ module tb_bcpr_out;
         errors++;
       end
     join_any
+    disable fork;
     if (out_credit != DEPTH) begin
       $error("credit %0d after drain, expected %0d", out_credit, DEPTH);
       errors++;
     end
-    if (done_count != SEGMENTS) begin
+
+    // RESET IN MID-TRAFFIC
+    // A window is reserved and half sent with the sink stalled, so that its
+    // beats wait in the FIFO and on the port when rst_n falls. None of it may
+    // leave, m_axis_tvalid is low from the second reset cycle through the
+    // first cycle after reset, the credit is whole again, and a window
+    // reserved in the first cycle after reset comes out intact.
+    sink_hold = 1'b1;
+    @(posedge clk);
+    s2_start <= 1'b1;
+    s2_beats <= 400 / LANES;
+    @(posedge clk);
+    s2_start <= 1'b0;
+    s2_beats <= '0;
+    repeat (3) @(posedge clk);
+    send_window(5, 400, 1'b0, 1'b0, 200 / LANES);
+    if (m_axis_tvalid !== 1'b1) begin
+      $error("no beat waiting on the stalled port before the reset");
+      errors++;
+    end
+    rst_n <= 1'b0;
+    @(posedge clk);
+    repeat (3) begin
+      @(posedge clk);
+      if (m_axis_tvalid !== 1'b0 || seg_done !== 1'b0) begin
+        $error("m_axis_tvalid %b seg_done %b during reset", m_axis_tvalid, seg_done);
+        errors++;
+      end
+    end
+    rst_n <= 1'b1;
+    sink_hold = 1'b0;
+    stall_pct = 0;
+    reserved_beats = 0;
+    taken_beats = 0;
+    plan_bank[SEGMENTS] = 1'b1;
+    s2_start <= 1'b1;
+    s2_beats <= 64 / LANES;
+    @(posedge clk);
+    s2_start <= 1'b0;
+    s2_beats <= '0;
+    if (m_axis_tvalid !== 1'b0) begin
+      $error("m_axis_tvalid high in the first cycle after reset");
+      errors++;
+    end
+    if (out_credit != DEPTH) begin
+      $error("credit %0d in the first cycle after reset, expected %0d", out_credit, DEPTH);
+      errors++;
+    end
+    send_window(6, 64, 1'b1, 1'b1, -1);
+    repeat (200) @(posedge clk);
+    if (windows_out != SEGMENTS + 1 || expected.size() != 0) begin
+      $error("window after the reset not delivered whole: %0d windows, %0d beats left",
+             windows_out - SEGMENTS, expected.size());
+      errors++;
+    end
+    if (out_credit != DEPTH) begin
+      $error("credit %0d after the reset test, expected %0d", out_credit, DEPTH);
+      errors++;
+    end
+    if (done_count != SEGMENTS + 1) begin
       $error("%0d seg_done pulses for %0d windows", done_count, SEGMENTS);
       errors++;
     end

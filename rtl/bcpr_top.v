@@ -8,27 +8,27 @@ module bcpr_top #(
     input wire rst_n,
 
     // INPUT STREAM
-    input  wire                        s_axis_tvalid,
-    output wire                        s_axis_tready,
+    input  wire                                 s_axis_tvalid,
+    output wire                                 s_axis_tready,
     input  wire [LANES*8*`BCPR_IN_SAMPLE_W-1:0] s_axis_tdata,
-    input  wire [`BCPR_TUSER_W-1:0]    s_axis_tuser,
+    input  wire [            `BCPR_TUSER_W-1:0] s_axis_tuser,
 
     // OUTPUT STREAM
-    output wire                        m_axis_tvalid,
-    input  wire                        m_axis_tready,
+    output wire                                  m_axis_tvalid,
+    input  wire                                  m_axis_tready,
     output wire [LANES*8*`BCPR_OUT_SAMPLE_W-1:0] m_axis_tdata,
-    output wire [LANES*8-1:0]          m_axis_tuser,
-    output wire                        m_axis_tlast,
+    output wire [                   LANES*8-1:0] m_axis_tuser,
+    output wire                                  m_axis_tlast,
 
     // APB4
     input  wire                        s_apb_psel,
     input  wire                        s_apb_penable,
     input  wire                        s_apb_pwrite,
     input  wire [`BCPR_APB_ADDR_W-1:0] s_apb_paddr,
-    input  wire [31:0]                 s_apb_pwdata,
-    input  wire [3:0]                  s_apb_pstrb,
-    input  wire [2:0]                  s_apb_pprot,
-    output wire [31:0]                 s_apb_prdata,
+    input  wire [                31:0] s_apb_pwdata,
+    input  wire [                 3:0] s_apb_pstrb,
+    input  wire [                 2:0] s_apb_pprot,
+    output wire [                31:0] s_apb_prdata,
     output wire                        s_apb_pready,
     output wire                        s_apb_pslverr,
 
@@ -45,119 +45,117 @@ module bcpr_top #(
   localparam integer CREDIT_W = 12;
 
   // CONFIGURATION AND ADMISSION
-  wire [`BCPR_CFG_W-1:0] cfg_next;
-  wire                   admit;
-  wire [3:0]             admit_seq;
-  wire                   tbl_bank;
+  wire [    `BCPR_CFG_W-1:0] cfg_next;
+  wire                       admit;
+  wire [                3:0] admit_seq;
+  wire                       tbl_bank;
 
   // SEGMENT STORE TO INTENSITY FFT
-  wire                     fft_in_valid;
-  wire [IN_BEAT_W-1:0]     fft_in_data;
-  wire                     fft_in_first;
-  wire                     fft_in_last;
-  wire [`BCPR_DESC_W-1:0]  fft_in_desc;
+  wire                       fft_in_valid;
+  wire [      IN_BEAT_W-1:0] fft_in_data;
+  wire                       fft_in_first;
+  wire                       fft_in_last;
+  wire [   `BCPR_DESC_W-1:0] fft_in_desc;
 
   // INTENSITY FFT TO FREQUENCY-DOMAIN MIMO
-  wire                     bin_valid;
-  wire [FFT_BEAT_W-1:0]    bin_data0;
-  wire [FFT_BEAT_W-1:0]    bin_data1;
-  wire                     bin_first;
-  wire                     bin_last;
-  wire [`BCPR_DESC_W-1:0]  bin_desc;
+  wire                       bin_valid;
+  wire [     FFT_BEAT_W-1:0] bin_data0;
+  wire [     FFT_BEAT_W-1:0] bin_data1;
+  wire                       bin_first;
+  wire                       bin_last;
+  wire [   `BCPR_DESC_W-1:0] bin_desc;
 
   // INTENSITY CAPTURE TAP
-  wire                     int_valid;
-  wire [INT_BEAT_W-1:0]    int_data;
-  wire                     int_first;
-  wire                     int_last;
-  wire [`BCPR_DESC_W-1:0]  int_desc;
+  wire                       int_valid;
+  wire [     INT_BEAT_W-1:0] int_data;
+  wire                       int_first;
+  wire                       int_last;
+  wire [   `BCPR_DESC_W-1:0] int_desc;
 
   // SPECTRUM SLOTS
-  wire                     spec_done;
-  wire [`BCPR_DESC_W-1:0]  spec_desc;
-  wire                     spec_rd_en;
-  wire [1:0]               spec_rd_slot;
-  wire [BEAT_ADDR_W-1:0]   spec_rd_addr;
-  wire [SPEC_BEAT_W-1:0]   spec_rd_data0;
-  wire [SPEC_BEAT_W-1:0]   spec_rd_data1;
-  wire                     spec_release;
+  wire                       spec_done;
+  wire [   `BCPR_DESC_W-1:0] spec_desc;
+  wire                       spec_rd_en;
+  wire [                1:0] spec_rd_slot;
+  wire [    BEAT_ADDR_W-1:0] spec_rd_addr;
+  wire [    SPEC_BEAT_W-1:0] spec_rd_data0;
+  wire [    SPEC_BEAT_W-1:0] spec_rd_data1;
+  wire                       spec_release;
 
   // ROTATION READ OF THE STORE
-  wire                     store_rd_en;
-  wire [2:0]               store_rd_slot;
-  wire [BEAT_ADDR_W-1:0]   store_rd_addr;
-  wire [IN_BEAT_W-1:0]     store_rd_data;
-  wire                     store_release;
+  wire                       store_rd_en;
+  wire [                2:0] store_rd_slot;
+  wire [    BEAT_ADDR_W-1:0] store_rd_addr;
+  wire [      IN_BEAT_W-1:0] store_rd_data;
+  wire                       store_release;
 
   // STAGE-2 START AND OUTPUT CREDITS
-  wire [CREDIT_W-1:0]      out_credit;
-  wire                     s2_start;
-  wire [CREDIT_W-1:0]      s2_beats;
-  wire                     s2_idle;
+  wire [       CREDIT_W-1:0] out_credit;
+  wire                       s2_start;
+  wire [       CREDIT_W-1:0] s2_beats;
+  wire                       s2_idle;
 
   // STAGE-1 OUTPUT
-  wire                     y_valid;
-  wire [OUT_BEAT_W-1:0]    y_data;
-  wire                     y_first;
-  wire                     y_last;
-  wire [10:0]              y_index;
-  wire [`BCPR_DESC_W-1:0]  y_desc;
+  wire                       y_valid;
+  wire [     OUT_BEAT_W-1:0] y_data;
+  wire                       y_first;
+  wire [               10:0] y_index;
+  wire [   `BCPR_DESC_W-1:0] y_desc;
 
   // PILOT ESTIMATES TO WIENER BANK
-  wire                     w_valid;
-  wire [OUT_BEAT_W-1:0]    w_y;
-  wire [EST_BEAT_W-1:0]    w_est;
-  wire [LANES*5-1:0]       w_row;
-  wire [LANES-1:0]         w_lane_en;
-  wire [LANES-1:0]         w_pilot;
-  wire                     w_first;
-  wire                     w_last;
-  wire [`BCPR_DESC_W-1:0]  w_desc;
+  wire                       w_valid;
+  wire [     OUT_BEAT_W-1:0] w_y;
+  wire [     EST_BEAT_W-1:0] w_est;
+  wire [        LANES*5-1:0] w_row;
+  wire [          LANES-1:0] w_lane_en;
+  wire [          LANES-1:0] w_pilot;
+  wire                       w_first;
+  wire                       w_last;
+  wire [   `BCPR_DESC_W-1:0] w_desc;
 
   // ESTIMATE CAPTURE TAP
-  wire                     cap_valid;
+  wire                       cap_valid;
   wire [8*2*`BCPR_EST_W-1:0] cap_est;
-  wire [6:0]               cap_index;
-  wire [3:0]               cap_seq;
+  wire [                6:0] cap_index;
+  wire [                3:0] cap_seq;
 
   // STAGE-2 OUTPUT
-  wire                     z_valid;
-  wire [OUT_BEAT_W-1:0]    z_data;
-  wire [LANES-1:0]         z_lane_en;
-  wire [LANES-1:0]         z_pilot;
-  wire                     z_first;
-  wire                     z_last;
-  wire [`BCPR_DESC_W-1:0]  z_desc;
+  wire                       z_valid;
+  wire [     OUT_BEAT_W-1:0] z_data;
+  wire [          LANES-1:0] z_pilot;
+  wire                       z_first;
+  wire                       z_last;
+  wire [   `BCPR_DESC_W-1:0] z_desc;
 
-  wire                     seg_done;
-  wire                     seg_done_bank;
+  wire                       seg_done;
+  wire                       seg_done_bank;
 
   // TABLE ACCESS
-  wire        c_req;
-  wire        c_we;
-  wire [13:0] c_addr;
-  wire [31:0] c_wdata;
-  wire        c_ack;
-  wire [31:0] c_rdata;
-  wire        d_req;
-  wire        d_we;
-  wire [13:0] d_addr;
-  wire [31:0] d_wdata;
-  wire        d_ack;
-  wire [31:0] d_rdata;
-  wire        p_req;
-  wire        p_we;
-  wire [7:0]  p_addr;
-  wire [31:0] p_wdata;
-  wire        p_ack;
-  wire [31:0] p_rdata;
+  wire                       c_req;
+  wire                       c_we;
+  wire [               13:0] c_addr;
+  wire [               31:0] c_wdata;
+  wire                       c_ack;
+  wire [               31:0] c_rdata;
+  wire                       d_req;
+  wire                       d_we;
+  wire [               13:0] d_addr;
+  wire [               31:0] d_wdata;
+  wire                       d_ack;
+  wire [               31:0] d_rdata;
+  wire                       p_req;
+  wire                       p_we;
+  wire [                7:0] p_addr;
+  wire [               15:0] p_wdata;
+  wire                       p_ack;
+  wire [               15:0] p_rdata;
 
   // EVENTS
-  wire evt_frame_short;
-  wire evt_frame_orphan;
-  wire evt_window_illegal;
-  wire evt_int_sat;
-  wire evt_est_zero;
+  wire                       evt_frame_short;
+  wire                       evt_frame_orphan;
+  wire                       evt_window_illegal;
+  wire                       evt_int_sat;
+  wire                       evt_est_zero;
 
   bcpr_seg_buf #(
       .LANES(LANES)
@@ -263,7 +261,7 @@ module bcpr_top #(
       .y_valid      (y_valid),
       .y_data       (y_data),
       .y_first      (y_first),
-      .y_last       (y_last),
+      .y_last       (),
       .y_index      (y_index),
       .y_desc       (y_desc)
   );
@@ -276,7 +274,6 @@ module bcpr_top #(
       .y_valid  (y_valid),
       .y_data   (y_data),
       .y_first  (y_first),
-      .y_last   (y_last),
       .y_index  (y_index),
       .y_desc   (y_desc),
       .tbl_bank (tbl_bank),
@@ -325,7 +322,7 @@ module bcpr_top #(
       .d_rdata     (d_rdata),
       .z_valid     (z_valid),
       .z_data      (z_data),
-      .z_lane_en   (z_lane_en),
+      .z_lane_en   (),
       .z_pilot     (z_pilot),
       .z_first     (z_first),
       .z_last      (z_last),
@@ -340,7 +337,6 @@ module bcpr_top #(
       .rst_n        (rst_n),
       .z_valid      (z_valid),
       .z_data       (z_data),
-      .z_lane_en    (z_lane_en),
       .z_pilot      (z_pilot),
       .z_first      (z_first),
       .z_last       (z_last),
@@ -368,7 +364,6 @@ module bcpr_top #(
       .s_apb_paddr       (s_apb_paddr),
       .s_apb_pwdata      (s_apb_pwdata),
       .s_apb_pstrb       (s_apb_pstrb),
-      .s_apb_pprot       (s_apb_pprot),
       .s_apb_prdata      (s_apb_prdata),
       .s_apb_pready      (s_apb_pready),
       .s_apb_pslverr     (s_apb_pslverr),

@@ -63,7 +63,8 @@ module bcpr_seg_buf #(
   // padded, and is admitted from here once the padding is over.
   reg hold_valid_reg;
   reg [BEAT_W-1:0] hold_data_reg;
-  reg [`BCPR_TUSER_W-1:0] hold_user_reg;
+  reg [7:0] hold_pindex_reg;
+  reg [4:0] hold_phase_reg;
 
   wire accept = s_axis_tvalid && ready_reg;
   wire cut_beat = accept && sos && open_reg;
@@ -79,7 +80,8 @@ module bcpr_seg_buf #(
 
   wire start_from_hold = hold_valid_reg;
   wire [BEAT_W-1:0] start_data = start_from_hold ? hold_data_reg : s_axis_tdata;
-  wire [`BCPR_TUSER_W-1:0] start_user = start_from_hold ? hold_user_reg : s_axis_tuser;
+  wire [7:0] start_pindex = start_from_hold ? hold_pindex_reg : s_axis_tuser[`BCPR_TU_PINDEX];
+  wire [4:0] start_phase = start_from_hold ? hold_phase_reg : s_axis_tuser[`BCPR_TU_PHASE];
 
   // FRAMING
   wire open_next = seg_last ? 1'b0 : (admit_beat ? 1'b1 : open_reg);
@@ -111,8 +113,9 @@ module bcpr_seg_buf #(
 
   always @(posedge clk) begin
     if (cut_beat) begin
-      hold_data_reg <= s_axis_tdata;
-      hold_user_reg <= s_axis_tuser;
+      hold_data_reg   <= s_axis_tdata;
+      hold_pindex_reg <= s_axis_tuser[`BCPR_TU_PINDEX];
+      hold_phase_reg  <= s_axis_tuser[`BCPR_TU_PHASE];
     end
   end
 
@@ -185,8 +188,8 @@ module bcpr_seg_buf #(
   always @(posedge clk) begin
     if (!open_reg) begin
       seg_cfg_reg <= cfg_next;
-      seg_pindex_reg <= start_user[`BCPR_TU_PINDEX];
-      seg_phase_reg <= start_user[`BCPR_TU_PHASE];
+      seg_pindex_reg <= start_pindex;
+      seg_phase_reg <= start_phase;
       seg_seq_reg <= seq_reg;
       seg_store_reg <= store_next_reg;
       seg_spec_reg <= spec_next_reg;

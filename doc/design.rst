@@ -178,6 +178,17 @@ Flow control
      - AXI4-Stream
      - TVALID and TREADY
 
+bcpr_seg_buf drives ``s_axis_tready`` from a register, so no input port
+reaches an output port through logic. The next value is decided from the
+open, padding and hold state and from the slot and credit counts after the
+cycle's own admission and releases. Between segments ready is high only when
+a segment can be admitted, so a start beat taken there is admitted in the
+same cycle, and a start beat right after a segment's last beat costs no
+cycle. A start beat that cuts a segment is taken into a one-beat hold
+register while the rest of the cut segment is padded. It is admitted from
+there in the first cycle after the padding in which a slot and a credit are
+free, and ready stays low until then.
+
 The forward FFT stages are elastic: each stage's delay memory is a FIFO that
 takes the new segment's samples as they arrive and drains the previous
 segment's tail every cycle, so a segment's last bin leaves a fixed time after

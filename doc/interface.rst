@@ -31,18 +31,34 @@ clock or reset domain, so a reset always applies to the whole slice.
      - 1, 4
      - Symbol times per beat. The synthesis build uses 4, the layout build 1.
 
-``s_axis_tready`` is low in every cycle in which ``rst_n`` is low.
-``m_axis_tvalid`` and ``s_apb_pready`` are registered, so they go low at the
-first rising edge with ``rst_n`` low and stay low until the first rising edge
-with ``rst_n`` high. No port therefore accepts or offers a transfer while the
-slice is in reset. Reset
-clears all control state: every segment in flight is dropped, the staged,
-pending and committed modes return to their reset values, the events,
-counters, interrupt enables and capture state are cleared, and the active
-bank returns to 0 with BANK_VALID clear. The C, D and pilot tables and the
-capture memory keep their contents. In the first cycle after ``rst_n`` rises,
-every port may be used: an APB access completes normally and a segment start
-beat can be accepted.
+Below, a cycle is the clock period that ends with a rising edge, and a
+signal's value in a cycle is the one sampled at that edge. A reset cycle is
+one in which ``rst_n`` is sampled low, and the first cycle after reset is the
+first one in which it is sampled high again.
+
+``s_axis_tready``, ``m_axis_tvalid`` and ``s_apb_pready`` are driven straight
+from registers that reset clears, and no input port reaches an output port
+through logic. In the first reset cycle these three still show their values
+from before the reset, but no transfer takes place in a reset cycle whatever
+the ports show. They are low in every later reset cycle and in the first
+cycle after reset.
+
+Reset clears all control state: every segment in flight is dropped, a held
+start beat (see Input framing and admission) is dropped, the staged, pending
+and committed modes return to their reset values, the events, counters,
+interrupt enables and capture state are cleared, and the active bank returns
+to 0 with BANK_VALID clear. The C, D and pilot tables and the capture memory
+keep their contents.
+
+After reset the ports come up as follows:
+
+- An APB setup phase may be presented in the first cycle after reset. A
+  register access then completes in the second cycle without wait states.
+- ``s_axis_tready`` rises in the second cycle after reset, so a beat offered
+  in the first cycle after reset is accepted in the second. A start beat is
+  admitted there, and a beat without SOS is discarded as an orphan.
+- ``m_axis_tvalid`` stays low until a window of a segment admitted after the
+  reset reaches the output.
 
 Ports
 -----
@@ -177,23 +193,40 @@ Input framing and admission
 ---------------------------
 
 A segment is 2,048 / LANES beats. The beat with SOS set is its first beat,
-symbol times 0 to LANES - 1. The first beat is accepted only when the slice
-can admit a segment. Until then ``s_axis_tready`` is low. Because of this,
-``s_axis_tready`` depends in the same cycle on ``s_axis_tvalid`` and on the
-SOS bit of the beat offered, which AXI4-Stream allows. The other beats of a
-segment can see ``s_axis_tready`` low for a few cycles too, so the source must
-follow the AXI4-Stream rule and hold the beat. Admission takes the modes that
-were last committed (see Modes and commit) and the beat's PINDEX and PHASE.
-These stay with the segment to the end of the pipeline.
+symbol times 0 to LANES - 1. A segment can be admitted when a store slot and
+a spectrum credit are free (see Flow control and targets).
+
+``s_axis_tready`` is decided one cycle ahead from the slice's own state. It
+never depends on the beat offered in the same cycle, so the source can see it
+low on any beat and must hold the beat as AXI4-Stream requires.
+
+- While a segment is open, ``s_axis_tready`` is high, except while a cut
+  segment is padded (below).
+- While no segment is open, ``s_axis_tready`` is high only when a segment can
+  be admitted. A start beat accepted then is admitted in the same cycle.
+- The cycle after a segment's last beat can accept the next start beat, so
+  segments can follow each other without a gap, one every 2,048 / LANES
+  cycles.
+
+Admission takes the modes that were last committed (see Modes and commit)
+and the start beat's PINDEX and PHASE. These stay with the segment to the end
+of the pipeline.
 
 Errors at the input:
 
 - A beat with SOS set while a segment is open and incomplete ends that
-  segment early. The slice pads the remaining symbol times with zero samples
-  internally, with ``s_axis_tready`` low meanwhile, marks the segment aborted
-  and sets FRAME_SHORT. The SOS beat then starts a new segment as usual.
-- A beat without SOS while no segment is open is accepted and discarded, and
-  FRAME_ORPHAN is set.
+  segment early. The start beat is accepted and held inside the slice. The
+  slice pads the remaining symbol times of the cut segment with zero samples,
+  one beat per cycle from the next cycle, marks the segment aborted and sets
+  FRAME_SHORT. The held beat is admitted in the first cycle after the last
+  padding beat in which a segment can be admitted, with the modes committed
+  at that cycle, and starts the new segment as usual. ``s_axis_tready`` is
+  low from the cycle after the cut through the cycle of that admission.
+- A beat without SOS while no segment is open is an orphan. It is accepted
+  and discarded, and FRAME_ORPHAN is set. Because ``s_axis_tready`` is high
+  between segments only when a segment can be admitted, an orphan offered
+  while none can be admitted waits with ``s_axis_tready`` low, like a start
+  beat would.
 
 Samples of inactive subcarriers (subcarrier index at or above the committed
 number of active subcarriers) are replaced by zero at the input.
@@ -557,7 +590,7 @@ progress has left stage 2 (up to about 1,600 cycles).
    * - 0x08
      - WINDOW
      - RW
-     - 0x05A0_00FA
+     - 0x05A0_0130
      - [10:0] START s, [26:16] LENGTH W
    * - 0x0C
      - COMMIT
@@ -603,11 +636,17 @@ progress has left stage 2 (up to about 1,600 cycles).
    * - 0x2C
      - ACTIVE_WINDOW
      - RO
-     - 0x05A0_00FA
+     - 0x05A0_0130
      - WINDOW as applied at the latest admission
 
 Unused bits read as zero and are ignored on writes. Write-only registers read
 as zero.
+
+The reset window (start 304, length 1,440) is centred in the stage-1 valid
+region. At the reset modes (both stages, P = 32, N_d = 5) it is legal for
+PHASE 0 only, where the pilots at samples 256 and 1,792 bound the samples
+stage 2 needs, and a segment with any other phase sets WINDOW_ILLEGAL. With
+stage 2 off it is legal for every phase.
 
 Events (EVENTS and IRQ_EN bit positions):
 
@@ -712,11 +751,22 @@ Writing CAPTURE with ARM set arms a capture (CAPTURE_ARMED) unless a capture
 is already armed or busy, in which case the write has no effect. The capture
 records the next admitted segment: its 2,048 x 4 intensities I16 and its
 preliminary estimates v for every pilot at a sample from m to e. From that
-segment's admission until the capture ends CAPTURE_BUSY is set. If the
-segment turns out to be aborted, the capture stays armed and records the
-next admitted segment instead. When both the intensities and the estimates of
-a segment that was not aborted are recorded, CAPTURE_ARMED and CAPTURE_BUSY
-clear and CAPTURE_DONE is set.
+segment's admission until the capture ends CAPTURE_BUSY is set. When both the
+intensities and the estimates of a segment that was not aborted are recorded,
+CAPTURE_ARMED and CAPTURE_BUSY clear and CAPTURE_DONE is set.
+
+A segment cut short is known to be aborted only when its last intensity has
+been recorded. The capture then stays armed and passes to the next segment
+admitted after the aborted one:
+
+- If that segment was already admitted, CAPTURE_BUSY stays set and the
+  capture records it.
+- Otherwise CAPTURE_BUSY clears in the cycle after the aborted segment's last
+  intensity, while CAPTURE_ARMED stays set, and the next admission sets
+  CAPTURE_BUSY again.
+
+CAPTURE_DONE is not set for an aborted segment, and a capture read is refused
+throughout, because CAPTURE_ARMED stays set.
 
 .. list-table::
    :header-rows: 1
@@ -744,7 +794,8 @@ APB errors
 Every access completes. The following end with PSLVERR and change nothing:
 
 - an address outside the map above, or one that is not a multiple of 4;
-- a write with PSTRB other than 0xF;
+- a write with PSTRB other than 0xF, to any address (register, table,
+  capture or unmapped);
 - a write to a read-only register or to the capture memory;
 - a table access while SWAP_PENDING or SHADOW_BUSY is set;
 - a capture read while CAPTURE_ARMED or CAPTURE_BUSY is set;

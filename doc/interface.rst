@@ -768,6 +768,10 @@ admitted after the aborted one:
 CAPTURE_DONE is not set for an aborted segment, and a capture read is refused
 throughout, because CAPTURE_ARMED stays set.
 
+A reset ends a capture in progress. Intensity words recorded before the
+first reset cycle hold the new values, and every other word keeps its
+previous contents.
+
 .. list-table::
    :header-rows: 1
 

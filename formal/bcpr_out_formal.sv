@@ -82,6 +82,10 @@ module bcpr_out_formal #(
       .seg_done_bank(seg_done_bank)
   );
 
+  // The window settings of bcpr_out carry no reset and are loaded by the
+  // first beat after reset
+  logic started_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       windows_reg        <= 2'd0;
@@ -89,8 +93,10 @@ module bcpr_out_formal #(
       in_count_reg       <= {COUNT_W{1'b0}};
       out_count_reg      <= {COUNT_W{1'b0}};
       watch_seen_reg     <= 1'b0;
+      started_reg        <= 1'b0;
     end else begin
       if (z_valid) begin
+        started_reg        <= 1'b1;
         in_count_reg       <= in_count_reg + 1'b1;
         beat_in_window_reg <= z_last ? 12'd0 : beat_in_window_reg + 12'd1;
       end
@@ -203,7 +209,8 @@ module bcpr_out_formal #(
       assert (13'(dut.u_fifo.count_reg) == 13'(dut.u_fifo.unfetched_reg) +
               13'(dut.u_fifo.arrive_count_reg) + 13'(dut.u_fifo.head_count_reg));
       a_fifo_bound : assert (dut.u_fifo.count_reg <= DEPTH_BEATS);
-      a_unrotated : assert (!dut.rotated_reg);
+      a_unrotated : assert (!started_reg || !dut.rotated_reg);
+      a_not_started : assert (started_reg || !dut.in_valid_reg);
       a_windows : assert (windows_reg <= 2'd2);
       if (windows_reg == 2'd0) begin
         a_idle_window : assert (beat_in_window_reg == 12'd0);

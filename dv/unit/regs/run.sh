@@ -12,7 +12,7 @@ for lanes in 1 4; do
     if tools/sim --seed "$seed" --top tb_bcpr_regs -I rtl -D TB_LANES="$lanes" \
         dv/bind/bcpr_regs_checker.sv dv/bind/bcpr_apb_checker.sv \
         rtl/bcpr_ram_sp.v rtl/bcpr_capture.v rtl/bcpr_regs.v \
-        dv/unit/regs/tb_bcpr_regs.sv >"$log" 2>&1 && grep -q '^9 passed, 0 failed' "$log"; then
+        dv/unit/regs/tb_bcpr_regs.sv >"$log" 2>&1 && grep -q '^10 passed, 0 failed' "$log"; then
       echo "bcpr_regs LANES $lanes seed $seed: pass"
     else
       echo "bcpr_regs LANES $lanes seed $seed: FAIL, see $log"

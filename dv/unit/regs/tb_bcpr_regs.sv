@@ -877,6 +877,52 @@ module tb_bcpr_regs;
     finish_test("training capture", errors_at_start);
   endtask
 
+  // A reset in the middle of a capture's intensities ends it. Beats recorded
+  // before the first reset cycle keep their new values, and the beat of that
+  // cycle and every later row keep those of the previous capture.
+  task automatic test_reset_during_capture();
+    int errors_at_start = errors;
+    int cut;
+    int empty[$];
+    logic [3:0] seq;
+    logic [`BCPR_DESC_W-1:0] desc;
+
+    write_ok(`BCPR_REG_CAPTURE, 32'h1);
+    do_admit(seq);
+    desc = '0;
+    desc[`BCPR_D_SEQ] = seq;
+    int_desc <= desc;
+    cut = $urandom_range(INT_BEATS / 4, 3 * INT_BEATS / 4);
+    for (int beat = 0; beat <= cut; beat++) begin
+      logic [INT_W-1:0] data;
+      for (int t = 0; t < LANES; t++) begin
+        for (int q = 0; q < 4; q++) begin
+          logic [15:0] value = $urandom_range(0, 32767);
+          data[64*t+16*q+:16] = value;
+          if (beat < cut) intensity[LANES*beat+t][q] = value;
+        end
+      end
+      int_valid <= 1'b1;
+      int_data  <= data;
+      int_first <= (beat == 0);
+      int_last  <= 1'b0;
+      // the cut beat is presented in the first reset cycle
+      if (beat == cut) rst_n <= 1'b0;
+      @(posedge clk);
+    end
+    int_valid <= 1'b0;
+    int_first <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    inflight_bank.delete();
+    next_seq = 0;
+    admits = 0;
+    completions = 0;
+    status_check("capture state cleared by reset", ST_ARMED | ST_BUSY, 7'h0);
+    check_capture_memory("capture cut by reset", empty);
+    finish_test("reset during a capture", errors_at_start);
+  endtask
+
   task automatic test_reset_during_access();
     int errors_at_start = errors;
     logic [31:0] data;
@@ -969,6 +1015,7 @@ module tb_bcpr_regs;
     test_tables();
     test_events();
     test_capture();
+    test_reset_during_capture();
     test_counters();
     test_reset_during_access();
 

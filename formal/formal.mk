@@ -5,7 +5,8 @@ FORMAL_JOBS := \
   regs.prove regs.cover \
   out.credit out.watch out.drain out.cover \
   seg_buf.prove seg_buf.cover \
-  int_fft.bmc
+  int_fft.bmc \
+  latency_out.bmc latency_out.cover
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
 

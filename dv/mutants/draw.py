@@ -97,40 +97,49 @@ def shuf(items, seed, count):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--seed", default="bcpr-mutants-1")
+    parser.add_argument("--seed", help="default bcpr-mutants-N, N the first new row")
     parser.add_argument("--unit", action="append", required=True,
                         help="UNIT=COUNT=TEST=FILE[,FILE...]")
     args = parser.parse_args()
 
+    # A draw only adds rows, numbered after the last one, and never takes a
+    # line that is already in the table.
+    header = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
     rows = []
     if os.path.exists(args.table):
         with open(args.table) as handle:
             rows = [line.rstrip("\n").split("\t") for line in handle if line.strip()]
-    header = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
-    if not rows:
-        rows = [header]
-    next_id = len(rows)
-    taken = {(row[3], row[4]) for row in rows[1:]}
+    if rows and rows[0] != header:
+        sys.exit("%s does not start with the table header" % args.table)
+    next_id = 1 + max([int(row[0]) for row in rows[1:]] or [0])
+    seed = args.seed or "bcpr-mutants-%d" % next_id
+    taken = {(row[3], row[5].strip()) for row in rows[1:]}
 
+    added = []
     for spec in args.unit:
         unit, count, test, files = spec.split("=", 3)
         count = int(count)
         pool = []
         for path in files.split(","):
-            pool.extend(line for line in candidate_lines(path) if (line[0], str(line[1])) not in taken)
+            pool.extend(line for line in candidate_lines(path) if (line[0], line[2].strip()) not in taken)
         control = [line for line in pool if line[4] == "control"]
         datapath = [line for line in pool if line[4] == "datapath"]
-        drawn = shuf(control, args.seed + unit + "c", (count + 1) // 2)
-        drawn += shuf(datapath, args.seed + unit + "d", count - len(drawn))
+        drawn = shuf(control, seed + unit + "c", (count + 1) // 2)
+        drawn += shuf(datapath, seed + unit + "d", count - len(drawn))
+        if len(drawn) < count:
+            sys.exit("only %d candidate lines for %s" % (len(drawn), unit))
         for path, number, code, (old, new), kind, start in drawn:
             mutated = code[:start] + code[start:].replace(old, new, 1)
-            rows.append([str(next_id), unit, kind, path, str(number), code, mutated, test])
-            taken.add((path, str(number)))
+            added.append([str(next_id), unit, kind, path, str(number), code, mutated, test])
+            taken.add((path, code.strip()))
             next_id += 1
 
-    with open(args.table, "w") as handle:
-        for row in rows:
+    with open(args.table, "a") as handle:
+        if not rows:
+            handle.write("\t".join(header) + "\n")
+        for row in added:
             handle.write("\t".join(row) + "\n")
+            print("added row " + " | ".join(row))
 
 
 if __name__ == "__main__":

@@ -3,10 +3,10 @@ import argparse
 import concurrent.futures
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import time
-
 
 
 def read_table(path):
@@ -46,12 +46,34 @@ def apply_fault(tree, row):
 
 
 def builds(tree, row):
-    # The mutated file is elaborated with the submodules it needs, found in rtl/.
+    # The mutated module and the unit's top are elaborated with the
+    # submodules they need, found in rtl/.
     module = os.path.splitext(os.path.basename(row["file"]))[0]
-    result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                             "-Irtl", "-y", "rtl", "--top-module", module, row["file"]],
-                            cwd=tree, capture_output=True, text=True)
-    return result.returncode == 0
+    for top, source in ((module, row["file"]), ("bcpr_" + row["unit"], "rtl/bcpr_%s.v" % row["unit"])):
+        if not os.path.exists(os.path.join(tree, source)):
+            continue
+        result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                                 "-Irtl", "-y", "rtl", "--top-module", top, source],
+                                cwd=tree, capture_output=True, text=True)
+        if result.returncode != 0:
+            return False
+    return True
+
+
+def run_test(tree, test, timeout):
+    # The test runs in its own process group, so that a time-out also ends
+    # the simulators it started.
+    env = dict(os.environ, BUILD=os.path.join(tree, "build"))
+    process = subprocess.Popen(test_command(test), cwd=tree, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, env=env,
+                               start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return None, ""
+    return process.returncode, output
 
 
 def test_command(test):
@@ -61,23 +83,35 @@ def test_command(test):
     return ["make", "-s", "test", "TEST=" + name]
 
 
-def run_one(row, root, args):
+def run_baseline(test, root, args):
+    # Every test must pass on the unmutated tree, or a failure would count
+    # as a kill without the fault having been seen.
+    tree = os.path.join(root, args.build, "base_" + test.replace(":", "_"))
+    copy_tree(root, tree)
+    returncode, _ = run_test(tree, test, args.timeout)
+    if returncode == 0:
+        shutil.rmtree(tree, ignore_errors=True)
+    return returncode == 0
+
+
+def run_one(row, root, args, baseline):
+    label = "mutant %s (%s %s:%s)" % (row["id"], row["unit"], row["file"], row["line"])
+    if not baseline[row["test"]]:
+        return "undecided", label + ": %s fails without the fault, UNDECIDED" % row["test"]
     tree = os.path.join(root, args.build, "m" + row["id"])
     copy_tree(root, tree)
-    label = "mutant %s (%s %s:%s)" % (row["id"], row["unit"], row["file"], row["line"])
     if not apply_fault(tree, row):
-        return "undecided", label + ": line is gone, UNDECIDED"
+        return "unbuilt", label + ": line is gone, LEAVES THE TABLE"
     if not builds(tree, row):
-        return "undecided", label + ": does not build, UNDECIDED"
+        return "unbuilt", label + ": does not build, LEAVES THE TABLE"
     start = time.time()
-    env = dict(os.environ, BUILD=os.path.join(tree, "build"))
-    try:
-        result = subprocess.run(test_command(row["test"]), cwd=tree, capture_output=True,
-                                text=True, timeout=args.timeout, env=env)
-    except subprocess.TimeoutExpired:
-        return "undecided", label + ": wall-clock time-out, UNDECIDED"
+    # A watchdog expiry fails the test and counts as a kill. A wall-clock
+    # time-out is neither a kill nor a survival.
+    returncode, _ = run_test(tree, row["test"], args.timeout)
     seconds = time.time() - start
-    if result.returncode != 0:
+    if returncode is None:
+        return "undecided", "%s: wall-clock time-out after %d s, UNDECIDED" % (label, args.timeout)
+    if returncode != 0:
         shutil.rmtree(tree, ignore_errors=True)
         return "killed", "%s: killed by %s in %.0f s" % (label, row["test"], seconds)
     return "survived", "%s: SURVIVED %s" % (label, row["test"])
@@ -89,7 +123,7 @@ def main():
     parser.add_argument("--units", default="dv/mutants/units.txt")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=600)
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
     parser.add_argument("--known", default="dv/mutants/known_survivors.txt")
     parser.add_argument("--id", action="append")
@@ -120,23 +154,31 @@ def main():
     rows = read_table(args.table)
     selected = [row for row in rows if not args.id or row["id"] in args.id]
     active = [row for row in selected if row["unit"] in enabled]
-    counts = {"killed": 0, "survived": 0, "undecided": 0, "known": 0}
+    counts = {"killed": 0, "survived": 0, "undecided": 0, "known": 0, "unbuilt": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, (outcome, line) in zip(active, pool.map(lambda row: run_one(row, root, args), active)):
+        tests = sorted({row["test"] for row in active})
+        baseline = dict(zip(tests, pool.map(lambda test: run_baseline(test, root, args), tests)))
+        for test in tests:
+            if not baseline[test]:
+                print("%s fails on the unmutated tree" % test, flush=True)
+        runs = pool.map(lambda row: run_one(row, root, args, baseline), active)
+        for row, (outcome, line) in zip(active, runs):
             if outcome == "survived" and row["id"] in waived:
                 outcome = "killed"
                 line += " (waived: %s)" % waived[row["id"]]
-            elif outcome in ("survived", "undecided") and row["id"] in known:
+            elif outcome == "survived" and row["id"] in known:
                 # A listed survivor is a known issue and does not fail the run.
                 outcome = "known"
                 line = "KNOWN " + line + " [" + known[row["id"]] + "]"
             counts[outcome] += 1
             print(line, flush=True)
+    failed = counts["survived"] + counts["undecided"] + counts["unbuilt"]
     print("mutants: %d killed or waived, %d survived, %d known survivors, %d undecided, "
-          "%d not yet enabled" % (counts["killed"], counts["survived"], counts["known"],
-                                  counts["undecided"], len(selected) - len(active)))
-    print("%d passed, %d failed" % (counts["killed"], counts["survived"] + counts["undecided"]))
-    return 0 if counts["survived"] == 0 and counts["undecided"] == 0 else 1
+          "%d gone or not building, %d not yet enabled" %
+          (counts["killed"], counts["survived"], counts["known"], counts["undecided"],
+           counts["unbuilt"], len(selected) - len(active)))
+    print("%d passed, %d failed" % (counts["killed"], failed))
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":

@@ -6,7 +6,8 @@ FORMAL_JOBS := \
   out.credit out.watch out.drain out.cover \
   seg_buf.prove seg_buf.cover \
   int_fft.bmc \
-  latency_out.bmc latency_out.cover
+  latency_out.bmc latency_out.cover \
+  latency_seg_buf.bmc latency_seg_buf.cover
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
 

@@ -1,0 +1,73 @@
+// Latency from a segment's last input beat to its last fft_in beat in bcpr_seg_buf
+`timescale 1ns / 1ps
+`include "bcpr_defines.vh"
+module bcpr_seg_buf_latency_checker #(
+    parameter integer BEATS = 512
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic s_axis_tvalid,
+    input logic s_axis_tready,
+    input logic sos,
+    input logic fft_in_valid,
+    input logic fft_in_last
+);
+
+  localparam integer COUNT_W = $clog2(BEATS + 1);
+  localparam [COUNT_W-1:0] LAST_BEAT = COUNT_W'(BEATS - 1);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // SEGMENT MODEL FROM THE PORTS
+  logic               open_reg;
+  logic               cut_reg;
+  logic [COUNT_W-1:0] count_reg;
+
+  wire                accept = s_axis_tvalid && s_axis_tready;
+  wire                in_last = accept && !sos && open_reg && !cut_reg && count_reg == LAST_BEAT;
+  wire                cut = s_axis_tvalid && sos && open_reg && !cut_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg  <= 1'b0;
+      cut_reg   <= 1'b0;
+      count_reg <= {COUNT_W{1'b0}};
+    end else begin
+      if (in_last || (fft_in_valid && fft_in_last && cut_reg)) begin
+        open_reg <= 1'b0;
+        cut_reg  <= 1'b0;
+      end else if (cut) begin
+        cut_reg <= 1'b1;
+      end
+      if (accept && sos) begin
+        open_reg  <= 1'b1;
+        count_reg <= COUNT_W'(1);
+      end else if (accept && open_reg && !cut_reg) begin
+        count_reg <= count_reg + 1'b1;
+      end
+    end
+  end
+
+  a_store_latency :
+  assert property (in_last |=> fft_in_valid && fft_in_last)
+  else $error("segment's last beat not on fft_in in the cycle after its last input beat");
+
+  a_pad_latency :
+  assert property (cut |-> ##[1:BEATS] fft_in_valid && fft_in_last)
+  else $error("cut segment's padding not finished within a segment of beats");
+
+endmodule
+
+bind bcpr_seg_buf bcpr_seg_buf_latency_checker #(
+    .BEATS(BEATS)
+) u_seg_buf_latency_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .sos          (s_axis_tuser[`BCPR_TU_SOS]),
+    .fft_in_valid (fft_in_valid),
+    .fft_in_last  (fft_in_last)
+);

@@ -7,7 +7,8 @@ FORMAL_JOBS := \
   seg_buf.prove seg_buf.cover \
   int_fft.bmc \
   latency_out.bmc latency_out.cover \
-  latency_seg_buf.bmc latency_seg_buf.cover
+  latency_seg_buf.bmc latency_seg_buf.cover \
+  latency_theta.bmc latency_theta.cover
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
 

@@ -1,8 +1,7 @@
 # Theta control latency for one segment at LANES 4 with the FFT length cut
 # to 32 (8 beats a block), the inverse FFTs replaced by their latency contract
 # (4 cycles here), the output credit covering any window and stage 2 idle.
-# Bounded to
-# depth 48, past the segment's last y beat.
+# Bounded to depth 48, past the segment's last y beat.
 [tasks]
 bmc
 cover

@@ -230,3 +230,137 @@ Other targets
 - ``make tb-selftest`` runs the testbench against a bypass stand-in of the
   top and requires it to catch four injected faults (a corrupted sample, a
   misplaced TLAST, a lost beat and a beat changed while stalled).
+
+Formal proofs
+-------------
+
+``make formal`` runs every task in ``formal/formal.mk`` with SymbiYosys and
+fails on anything but PASS. A bounded task states its depth in its ``.sby``
+file, and a cover task fails on an unreached cover.
+
+The output latency bound (1,600 cycles at LANES 4 from a segment's last input
+beat to its first output beat, sink ready) is built from the stage terms
+below. Each proved term is an immediate assertion in a harness under
+``formal/``. The proofs run at reduced sizes through
+``formal/bcpr_defines_small.vh``, and each proved term is also a concurrent
+property in a bound checker, where one exists.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles at full size
+     - Scales with
+     - How it is obtained
+   * - last input beat to last ``fft_in`` beat
+     - 1
+     - fixed
+     - proved, ``latency_seg_buf`` (N = 32, LANES 4, depth 40)
+   * - last ``fft_in`` beat to last bin
+     - 555
+     - N / LANES plus the stage pipelines
+     - design notes, section Latency (the intensity FFT's fixed latency is
+       proved by ``int_fft``)
+   * - last bin to spectrum slot complete
+     - at most 153
+     - N / LANES
+     - design notes, not proved
+   * - slot complete to first spectrum read
+     - 5
+     - fixed
+     - proved, ``latency_theta`` (N = 32, LANES 4, depth 48)
+   * - first spectrum read to first theta
+     - 3 + 560
+     - the inverse core latency, N / LANES plus its pipelines
+     - 3 proved in ``latency_theta`` with the inverse FFT as a 4-cycle
+       contract; 560 from the design notes
+   * - first theta to stage-2 start
+     - 6
+     - fixed
+     - proved, ``latency_theta``
+   * - stage-2 start to first y beat
+     - 9
+     - fixed
+     - proved, ``latency_theta``
+   * - y to w
+     - at most 27
+     - P and N_d
+     - design notes, not proved
+   * - w to z
+     - 33
+     - fixed
+     - design notes, not proved
+   * - z beat to its m_axis beat
+     - 7 (LANES 1), 8 (LANES 4)
+     - fixed
+     - 7 proved at LANES 1, ``latency_out`` (window 8, depth 24); the LANES 4
+       figure is checked in simulation only
+
+The terms add up to 1,360 cycles. Note that the top-level tests measure 1,340
+to 1,400 cycles, so this sum is not yet a bound. The theta terms are proved
+for one segment with stage 2 idle and the output credit covering the window,
+and the wait for the previous segment to leave stage 2 (``s2_idle``) has no
+term yet. Neither has the wait for theta FIFO room.
+
+The proved terms, their harnesses and checkers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Property
+     - Bound checker
+   * - ``latency_seg_buf.bmc``
+     - a complete segment's last beat is on ``fft_in`` one cycle after its
+       last input beat, and a cut segment's padding ends within N / LANES
+       cycles
+     - ``dv/bind/bcpr_seg_buf_latency_checker.sv``
+   * - ``latency_theta.bmc``
+     - slot complete to first spectrum read within 5, first read to first
+       inverse FFT output within 3 + L, first theta to stage-2 start within
+       6, stage-2 start to first y beat within 9
+     - none yet
+   * - ``latency_out.bmc``
+     - every z beat is on m_axis within 7 cycles with the sink ready (it fails
+       at 6)
+     - ``dv/bind/bcpr_out_latency_checker.sv``, for a window's first beat
+       once the earlier windows have left
+
+Every proved bound is tight: with one cycle less the proof fails, or a cover
+reaches the bound. Each checker was run once with a tightened bound to check
+that it fires.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds the one-line faults with the test that must
+catch each, and ``make mutants`` runs the rows of the units listed in
+``dv/mutants/units.txt``. ``dv/mutants/run.py`` first runs every test on an
+unmutated copy of the tree. It then applies each fault to its own copy, lints
+the mutated module and the unit top, and runs the test there. The outcomes
+are as follows:
+
+- A failing test kills the mutant, and a watchdog expiry counts as a kill.
+- A wall-clock time-out (``--timeout``, 600 s) is undecided and fails the run.
+- A row whose line is gone or whose mutant does not build is reported as
+  leaving the table and fails the run until it is taken out.
+- A test that fails on the unmutated tree makes its rows undecided.
+- A survivor fails the run unless it is waived in ``waivers.txt`` (two at
+  most) or listed in ``known_survivors.txt``.
+
+The job count defaults to the machine's core count (``--jobs``).
+
+A later draw only adds rows. ``dv/mutants/draw.py`` numbers them after the
+last row, skips every line already in the table, takes half of each unit's
+count from control lines, and seeds ``shuf`` from the first new row number
+unless ``--seed`` is given. For example, four new int_fft rows are drawn from
+the unit's current files with::
+
+   python3 dv/mutants/draw.py --unit int_fft=4=unit:int_fft=FILE,FILE,...
+
+``dv/mutants/eqy.py ID`` proves a mutant equivalent to the original module
+with eqy. Each partition is proved by k-induction with the solver (depth 8).
+A register whose reset value is mutated is left out of the matching
+(``--nomatch``), together with any register its argument needs, so that its
+partition is proved sequentially. ``--source`` and ``--line`` take the
+original file from elsewhere, for a row whose line has moved.

@@ -117,6 +117,18 @@ def run_one(row, root, args, baseline):
     return "survived", "%s: SURVIVED %s" % (label, row["test"])
 
 
+def read_reasons(path):
+    reasons = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.split("#", 1)[0].strip()
+                if line:
+                    number, _, reason = line.partition("|")
+                    reasons[number.strip()] = reason.strip()
+    return reasons
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
@@ -126,27 +138,15 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
     parser.add_argument("--known", default="dv/mutants/known_survivors.txt")
+    parser.add_argument("--equivalent", default="dv/mutants/equivalent.txt")
     parser.add_argument("--id", action="append")
     args = parser.parse_args()
 
-    waived = {}
-    if os.path.exists(args.waivers):
-        with open(args.waivers) as handle:
-            for line in handle:
-                line = line.split("#", 1)[0].strip()
-                if line:
-                    number, _, reason = line.partition("|")
-                    waived[number.strip()] = reason.strip()
+    waived = read_reasons(args.waivers)
     if len(waived) > 2:
         sys.exit("at most two mutants may be waived")
-    known = {}
-    if os.path.exists(args.known):
-        with open(args.known) as handle:
-            for line in handle:
-                line = line.split("#", 1)[0].strip()
-                if line:
-                    number, _, reason = line.partition("|")
-                    known[number.strip()] = reason.strip()
+    known = read_reasons(args.known)
+    equivalent = read_reasons(args.equivalent)
 
     root = os.getcwd()
     with open(args.units) as handle:
@@ -163,7 +163,10 @@ def main():
                 print("%s fails on the unmutated tree" % test, flush=True)
         runs = pool.map(lambda row: run_one(row, root, args, baseline), active)
         for row, (outcome, line) in zip(active, runs):
-            if outcome == "survived" and row["id"] in waived:
+            if outcome == "survived" and row["id"] in equivalent:
+                outcome = "killed"
+                line += " (proved equivalent: %s)" % equivalent[row["id"]]
+            elif outcome == "survived" and row["id"] in waived:
                 outcome = "killed"
                 line += " (waived: %s)" % waived[row["id"]]
             elif outcome == "survived" and row["id"] in known:
@@ -173,7 +176,7 @@ def main():
             counts[outcome] += 1
             print(line, flush=True)
     failed = counts["survived"] + counts["undecided"] + counts["unbuilt"]
-    print("mutants: %d killed or waived, %d survived, %d known survivors, %d undecided, "
+    print("mutants: %d killed, waived or proved equivalent, %d survived, %d known survivors, %d undecided, "
           "%d gone or not building, %d not yet enabled" %
           (counts["killed"], counts["survived"], counts["known"], counts["undecided"],
            counts["unbuilt"], len(selected) - len(active)))

@@ -343,9 +343,11 @@ are as follows:
 - A failing test kills the mutant, and a watchdog expiry counts as a kill.
 - A wall-clock time-out (``--timeout``, 600 s) is undecided and fails the run.
 - A row whose line is gone or whose mutant does not build is reported as
-  leaving the table and fails the run until it is taken out.
+  leaving the table and fails the run until it is taken out. A line that
+  moved is found by its text when that text occurs once in the file.
 - A test that fails on the unmutated tree makes its rows undecided.
-- A survivor fails the run unless it is waived in ``waivers.txt`` (two at
+- A survivor fails the run unless it is proved equivalent (listed with its
+  proof command in ``equivalent.txt``), waived in ``waivers.txt`` (two at
   most) or listed in ``known_survivors.txt``.
 
 The job count defaults to the machine's core count (``--jobs``).

@@ -53,8 +53,11 @@ def main():
     with open(source) as handle:
         lines = handle.readlines()
     if line > len(lines) or row["old"].strip() not in lines[line - 1]:
-        print("mutant %s: line is gone, UNDECIDED" % args.id)
-        return 1
+        found = [index for index, text in enumerate(lines) if text.strip() == row["old"].strip()]
+        if len(found) != 1:
+            print("mutant %s: line is gone, UNDECIDED" % args.id)
+            return 1
+        line = found[0] + 1
     lines[line - 1] = lines[line - 1].replace(row["old"].strip(), row["new"].strip(), 1)
     with open(os.path.join(work, "gate", name), "w") as handle:
         handle.writelines(lines)

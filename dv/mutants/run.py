@@ -38,7 +38,12 @@ def apply_fault(tree, row):
         lines = handle.readlines()
     number = int(row["line"]) - 1
     if number >= len(lines) or row["old"].strip() not in lines[number]:
-        return False
+        # A line that moved is still the drawn line when its text occurs
+        # exactly once in the file.
+        found = [index for index, text in enumerate(lines) if text.strip() == row["old"].strip()]
+        if len(found) != 1:
+            return False
+        number = found[0]
     lines[number] = lines[number].replace(row["old"].strip(), row["new"].strip(), 1)
     with open(path, "w") as handle:
         handle.writelines(lines)

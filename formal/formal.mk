@@ -5,7 +5,10 @@ FORMAL_JOBS := \
   regs.prove regs.cover \
   out.credit out.watch out.drain out.cover \
   seg_buf.prove seg_buf.cover \
-  int_fft.bmc
+  int_fft.bmc \
+  latency_out.bmc latency_out.cover \
+  latency_seg_buf.bmc latency_seg_buf.cover \
+  latency_theta.bmc latency_theta.cover
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
 

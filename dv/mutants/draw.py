@@ -99,7 +99,8 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--seed", help="default bcpr-mutants-N, N the first new row")
     parser.add_argument("--unit", action="append", required=True,
-                        help="UNIT=COUNT=TEST=FILE[,FILE...]")
+                        help="UNIT=COUNT=TEST=FILE[,FILE...][=CONTROL], CONTROL the control rows "
+                        "among COUNT, half by default")
     args = parser.parse_args()
 
     # A draw only adds rows, numbered after the last one, and never takes a
@@ -119,12 +120,16 @@ def main():
     for spec in args.unit:
         unit, count, test, files = spec.split("=", 3)
         count = int(count)
+        control_count = (count + 1) // 2
+        if "=" in files:
+            files, control_count = files.split("=")
+            control_count = int(control_count)
         pool = []
         for path in files.split(","):
             pool.extend(line for line in candidate_lines(path) if (line[0], line[2].strip()) not in taken)
         control = [line for line in pool if line[4] == "control"]
         datapath = [line for line in pool if line[4] == "datapath"]
-        drawn = shuf(control, seed + unit + "c", (count + 1) // 2)
+        drawn = shuf(control, seed + unit + "c", control_count)
         drawn += shuf(datapath, seed + unit + "d", count - len(drawn))
         if len(drawn) < count:
             sys.exit("only %d candidate lines for %s" % (len(drawn), unit))

@@ -365,6 +365,7 @@ class CaseBuilder:
         self.mask = []
         self.table_sets = []
         self.banks = [Bank(), Bank()]
+        self.preloaded = False
         self.tail_from = None
         self.reset_state()
 
@@ -459,19 +460,29 @@ class CaseBuilder:
             self.wait_done()
         assert self.pending is None or not self.pending[1]
         bank = self.banks[1 - self.active]
+        # The first load of a case leaves out words that the bank already holds
+        # from an earlier case of the same simulation, except the writes with
+        # noise in the upper half, which check that it is ignored.
+        held = self.preloaded
+        self.preloaded = False
         for index, word in enumerate(c_words):
-            self.write(C_BASE + 4 * index, int(word))
+            if not (held and bank.known_c[index] and bank.c[index] == int(word)):
+                self.write(C_BASE + 4 * index, int(word))
         bank.c[:] = c_words
         bank.known_c[:] = True
         d_index = np.arange(16384).reshape(32, 8, 8, 8)[:d_rows, :, :, :5].reshape(-1)
         for index in d_index:
             extra = int(self.rng.integers(1, 1 << 16)) << 16 if upper_noise and index % 7 == 0 else 0
-            self.write(D_BASE + 4 * int(index), int(d_words[index]) | extra)
+            value = int(d_words[index]) & 0xFFFF
+            if extra or not (held and bank.known_d[index] and bank.d[index] == value):
+                self.write(D_BASE + 4 * int(index), int(d_words[index]) | extra)
         bank.d[d_index] = np.asarray(d_words)[d_index] & 0xFFFF
         bank.known_d[d_index] = True
         for index, word in enumerate(pilot_words):
             extra = int(self.rng.integers(1, 1 << 16)) << 16 if upper_noise else 0
-            self.write(P_BASE + 4 * index, (int(word) & 0xFFFF) | extra)
+            value = int(word) & 0xFFFF
+            if extra or not (held and bank.known_pilot[index] and bank.pilot[index] == value):
+                self.write(P_BASE + 4 * index, value | extra)
         bank.pilot[:] = np.asarray(pilot_words) & 0xFFFF
         bank.known_pilot[:] = True
         self.verify_shadow(verify)
@@ -564,6 +575,24 @@ class CaseBuilder:
         self.reset_state()
         self.tail_from = len(self.segments)
 
+    # BANKS ACROSS CASES
+    # Reset keeps the tables, so a case that follows another in one simulation
+    # starts from the banks that one left.
+
+    def save_banks(self, path):
+        arrays = {}
+        for number, bank in enumerate(self.banks):
+            for name in ("c", "d", "pilot", "known_c", "known_d", "known_pilot"):
+                arrays["%s%d" % (name, number)] = getattr(bank, name)
+        np.savez_compressed(path, **arrays)
+
+    def load_banks(self, path):
+        with np.load(path) as arrays:
+            for number, bank in enumerate(self.banks):
+                for name in ("c", "d", "pilot", "known_c", "known_d", "known_pilot"):
+                    setattr(bank, name, arrays["%s%d" % (name, number)].copy())
+        self.preloaded = True
+
     # OUTPUT
 
     def write_case(self, out_dir, meta):
@@ -585,6 +614,7 @@ class CaseBuilder:
             for name in ("c", "d", "pilot"):
                 arrays["%s%d" % (name, index)] = tables[name]
         np.savez_compressed(os.path.join(out_dir, "tables.npz"), **arrays)
+        self.save_banks(os.path.join(out_dir, "banks.npz"))
         tx = np.concatenate(self.tx) if self.tx else np.zeros((0, COMPONENTS), dtype=complex)
         mask = np.concatenate(self.mask) if self.mask else np.zeros((0, COMPONENTS), dtype=bool)
         np.savez_compressed(os.path.join(out_dir, "transmitted.npz"), tx=tx, mask=mask)
@@ -635,13 +665,33 @@ class Context:
         start, length = window_for(self.period, self.nd)
         self.modes = Modes(s1=1, s2=1, nsub=self.nsub, p32=int(self.period == 32), nd5=int(self.nd == 5), start=start, length=length)
         self.data_rng = np.random.default_rng([args.seed, 4])
-        channel_rng = np.random.default_rng([args.seed, 1])
+        # The channel and the tables designed for it follow the table seed, so
+        # that tests sharing it can share one table load.
+        self.table_seed = args.seed if args.table_seed is None else args.table_seed
+        channel_rng = np.random.default_rng([self.table_seed, 1])
         self.channel = Channel(kernel=make_kernel(channel_rng, NLI_RMS), snr_db=args.snr)
-        table_rng = np.random.default_rng([args.seed, 3])
+        cached = None
+        if args.table_cache:
+            cached = os.path.join(
+                args.table_cache,
+                "tables_%d_%d_%d_%d_%s.npz" % (self.table_seed, args.subcarriers, self.period, self.nd, repr(float(args.snr))),
+            )
+        if cached and os.path.exists(cached):
+            with np.load(cached) as arrays:
+                self.pilot_words = arrays["pilot"]
+                self.c_words = arrays["c"]
+                self.d_words = arrays["d"]
+            return
+        table_rng = np.random.default_rng([self.table_seed, 3])
         self.pilot_words = table_rng.integers(0, 1 << 16, 256)
-        design_rng = np.random.default_rng([args.seed, 2])
+        design_rng = np.random.default_rng([self.table_seed, 2])
         self.c_words = design_c(design_rng, self.channel, self.nsub)
         self.d_words = design_d(design_rng, self.channel, self.modes, self.c_words, self.pilot_words)
+        if cached:
+            os.makedirs(args.table_cache, exist_ok=True)
+            partial = "%s.%d.npz" % (cached[: -len(".npz")], os.getpid())
+            np.savez(partial, pilot=self.pilot_words, c=self.c_words, d=self.d_words)
+            os.replace(partial, cached)
 
     def tile(self, modes, count, channel=None, scale_rms=None):
         """Consecutive segments of one stream whose windows tile it."""
@@ -745,7 +795,7 @@ def scenario_stages(b, ctx, count, stage1, stage2):
     d_words = ctx.d_words
     if not stage1:
         # the Wiener taps are trained on what stage 2 will see, here the raw phase
-        d_words = design_d(np.random.default_rng([ctx.args.seed, 6]), ctx.channel, modes, ctx.c_words, ctx.pilot_words)
+        d_words = design_d(np.random.default_rng([ctx.table_seed, 6]), ctx.channel, modes, ctx.c_words, ctx.pilot_words)
     prologue(b, ctx, modes, d_words=d_words)
     channel = ctx.channel
     if not stage2:
@@ -1208,6 +1258,9 @@ def parse_args(argv=None):
     parser.add_argument("--scenario", default="default", choices=SCENARIOS)
     parser.add_argument("--lanes", type=int, default=4, choices=[1, 4])
     parser.add_argument("--out", default=None)
+    parser.add_argument("--table-seed", type=int, default=None, help="seed of the channel and its tables (default: --seed)")
+    parser.add_argument("--table-cache", default=None, help="folder that keeps designed tables for reuse")
+    parser.add_argument("--banks", default=None, help="banks.npz of the case that runs before this one in the same simulation")
     return parser.parse_args(argv)
 
 
@@ -1218,6 +1271,8 @@ def generate(args, ctx=None):
         ctx = Context(args)
     ctx.data_rng = np.random.default_rng([args.seed, 4])
     builder = CaseBuilder(args.lanes, np.random.default_rng([args.seed, 5]))
+    if args.banks:
+        builder.load_banks(args.banks)
     BUILDERS[args.scenario](builder, ctx, args.segments)
     meta = {
         "seed": args.seed,

@@ -1,4 +1,4 @@
-// Top-level testbench: runs one case directory against bcpr_top
+// Top-level testbench: runs one case directory, or a list of them, against bcpr_top
 `timescale 1ns / 1ps
 `include "bcpr_defines.vh"
 
@@ -129,10 +129,17 @@ module tb_top;
   // RESULTS OF THE CONTROL THREAD AND MEASUREMENTS
   int n_pass;
   int n_fail;
+  string case_name;
   string case_dir;
+  longint case_start;
   longint timeout_cycles;
   int check_latency;
   int check_throughput;
+  int checker_base;
+  int cases_run;
+  int cases_failed;
+  int total_pass;
+  int total_fail;
 
   task automatic fail(input string message);
     n_fail++;
@@ -391,42 +398,137 @@ module tb_top;
 
   // WATCHDOG
   always @(posedge clk) begin
-    if (cycle > timeout_cycles) begin
+    if (cycle - case_start > timeout_cycles) begin
       fail($sformatf("watchdog: no completion after %0d cycles", timeout_cycles));
       report();
-      $fatal(1, "watchdog expired");
+      $fatal(1, "watchdog expired in case %s", case_name);
     end
   end
 
-  // SUMMARY
+  // SUMMARY OF ONE CASE
+  // The checker counts for the whole run, so each case reports its own part.
   task automatic report();
-    int total_pass;
-    int total_fail;
+    int case_pass;
+    int case_fail;
     u_scoreboard.close();
-    total_pass = n_pass + u_scoreboard.n_pass;
-    total_fail = n_fail + u_scoreboard.n_fail + u_dut.u_checker.failures;
+    case_pass = n_pass + u_scoreboard.n_pass;
+    case_fail = n_fail + u_scoreboard.n_fail + u_dut.u_checker.failures - checker_base;
     $display(
         "symbols %0d, windows %0d of %0d (%0d dropped by reset), magnitude checks %0d (skipped %0d), APB accesses %0d (most wait states %0d)",
         u_scoreboard.symbols_checked, u_scoreboard.windows_completed, u_scoreboard.sent_windows,
         u_scoreboard.windows_dropped, u_scoreboard.magnitude_checked,
         u_scoreboard.magnitude_skipped, u_apb.accesses, u_apb.max_waits);
-    $display("%0d passed, %0d failed", total_pass, total_fail);
-    if (total_fail != 0) $error("test failed");
+    $display("case %s: %0d passed, %0d failed", case_name, case_pass, case_fail);
+    total_pass += case_pass;
+    total_fail += case_fail;
+    cases_run++;
+    if (case_fail != 0) cases_failed++;
   endtask
 
-  // MAIN
-  initial begin
-    rst_n  = 1'b0;
-    cycle  = 0;
-    n_pass = 0;
-    n_fail = 0;
-    if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case=DIR given");
+  // CASE SETTINGS
+  // A case in a list carries its own settings as +name=value words; a lone
+  // case takes them from the plusargs.
+  task automatic settings_from_plusargs();
     if (!$value$plusargs("timeout_cycles=%d", timeout_cycles)) timeout_cycles = 4000000;
     if (!$value$plusargs("check_latency=%d", check_latency)) check_latency = 0;
     if (!$value$plusargs("check_throughput=%d", check_throughput)) check_throughput = 0;
+  endtask
 
-    // the models clear their state at time zero, so the case is loaded after the first edge
+  task automatic apply_setting(input string word);
+    int equals;
+    string key;
+    int value;
+    equals = -1;
+    for (int i = 0; i < word.len(); i++) if (word.getc(i) == "=" && equals < 0) equals = i;
+    if (word.len() < 4 || word.getc(0) != "+" || equals < 2)
+      $fatal(1, "case %s: setting %s is not +name=value", case_name, word);
+    key   = word.substr(1, equals - 1);
+    value = dec(word.substr(equals + 1, word.len() - 1));
+    if (key == "gap_pct") u_source.gap_pct = value;
+    else if (key == "stall_pct") u_sink.stall_pct = value;
+    else if (key == "stall_long") u_sink.stall_long = value;
+    else if (key == "timeout_cycles") timeout_cycles = value;
+    else if (key == "check_latency") check_latency = value;
+    else if (key == "check_throughput") check_throughput = value;
+    else $fatal(1, "case %s: unknown setting %s", case_name, word);
+  endtask
+
+  // MODEL STATE BETWEEN CASES
+  // The bus models keep their records for one case, so they are cleared here
+  // while the DUT is held in reset.
+  task automatic clear_models();
+    u_source.symbols.delete();
+    u_source.items.delete();
+    u_source.next_line = 0;
+    u_source.beat_pending = 1'b0;
+    u_source.beat_count = 0;
+    u_source.flush_request = 1'b0;
+    u_source.last_accept_cycle = -10;
+    u_source.accepted_beats = 0;
+    u_source.orphan_beats = 0;
+    for (int i = 0; i < u_source.MAX_SEGMENTS; i++) begin
+      u_source.sent_symbols[i] = 0;
+      u_source.segment_symbols[i] = 0;
+      u_source.sos_accept_cycle[i] = -1;
+      u_source.last_beat_cycle[i] = -1;
+      u_source.contiguous[i] = 1'b0;
+      u_source.dropped[i] = 1'b0;
+    end
+    u_source.gap_pct = 0;
+
+    u_scoreboard.close();
+    u_scoreboard.expected.delete();
+    u_scoreboard.expected_y.delete();
+    u_scoreboard.window_count = 0;
+    u_scoreboard.expected_total = 0;
+    u_scoreboard.sent_windows = 0;
+    u_scoreboard.current = 0;
+    u_scoreboard.position = 0;
+    u_scoreboard.n_pass = 0;
+    u_scoreboard.n_fail = 0;
+    u_scoreboard.symbols_checked = 0;
+    u_scoreboard.magnitude_checked = 0;
+    u_scoreboard.magnitude_skipped = 0;
+    u_scoreboard.windows_completed = 0;
+    u_scoreboard.windows_dropped = 0;
+    u_scoreboard.beats_received = 0;
+    for (int i = 0; i < u_scoreboard.MAX_WINDOWS; i++) begin
+      u_scoreboard.first_out_cycle[i] = -1;
+      u_scoreboard.complete[i] = 1'b0;
+    end
+
+    u_sink.stall_pct = 0;
+    u_sink.stall_long = 0;
+    u_sink.long_remaining = 0;
+    u_sink.long_stalls = 0;
+    u_apb.accesses = 0;
+    u_apb.max_waits = 0;
+
+    n_pass = 0;
+    n_fail = 0;
+    timeout_cycles = 4000000;
+    check_latency = 0;
+    check_throughput = 0;
+  endtask
+
+  // ONE CASE
+  // Every case starts with a reset. Reset keeps the tables, so a case that
+  // follows another finds the banks that one left.
+  task automatic run_case(input string name, input string dir, input bit listed,
+                          input string settings[$]);
+    case_name = name;
+    case_dir = dir;
+    checker_base = u_dut.u_checker.failures;
+    $display("[%0t] case %s begins (%s)", $time, case_name, case_dir);
+    rst_n <= 1'b0;
     @(posedge clk);
+    case_start = cycle;
+    if (listed) begin
+      clear_models();
+      foreach (settings[i]) apply_setting(settings[i]);
+    end else begin
+      settings_from_plusargs();
+    end
     u_source.load({case_dir, "/input.hex"});
     u_scoreboard.load(case_dir);
 
@@ -445,6 +547,58 @@ module tb_top;
 
     measure_targets();
     report();
+  endtask
+
+  // CASE LIST
+  // Each line is a name, a case directory and that case's settings.
+  task automatic run_list(input string path);
+    int fd;
+    string raw;
+    string words[$];
+    string settings[$];
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fgets(
+        raw, fd
+    ) != 0) begin
+      split(raw, words);
+      if (words.size() == 0) continue;
+      if (words.size() < 2)
+        $fatal(1, "%s: a case line needs a name and a directory: %s", path, raw);
+      settings.delete();
+      for (int i = 2; i < words.size(); i++) settings.push_back(words[i]);
+      run_case(words[0], words[1], 1'b1, settings);
+    end
+    $fclose(fd);
+  endtask
+
+  // MAIN
+  initial begin
+    string list;
+    string settings[$];
+    rst_n = 1'b0;
+    cycle = 0;
+    case_start = 0;
+    cases_run = 0;
+    cases_failed = 0;
+    total_pass = 0;
+    total_fail = 0;
+    timeout_cycles = 4000000;
+    checker_base = 0;
+
+    // the models clear their state at time zero, so the first case is loaded after the first edge
+    @(posedge clk);
+    if ($value$plusargs("cases=%s", list)) begin
+      run_list(list);
+    end else if ($value$plusargs("case=%s", case_dir)) begin
+      run_case(case_dir, case_dir, 1'b0, settings);
+    end else begin
+      $fatal(1, "no +case=DIR or +cases=FILE given");
+    end
+
+    $display("%0d cases, %0d failed", cases_run, cases_failed);
+    $display("%0d passed, %0d failed", total_pass, total_fail);
+    if (cases_run == 0 || total_fail != 0) $error("test failed");
     $finish;
   end
 

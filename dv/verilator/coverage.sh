@@ -1,39 +1,57 @@
 #!/usr/bin/env bash
-# Line, branch and cover-point coverage: runs tests under Verilator and merges the results
-set -euo pipefail
+# Line, branch and cover-point coverage of the RTL under Verilator, merged over the top-level list and unit testbenches
+# Usage: dv/verilator/coverage.sh [TEST[,TEST]]; with tests named, the figures are printed but not judged
+set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 build=build/coverage
 selection=()
 [ $# -gt 0 ] && [ -n "$1" ] && selection=(--test "$1")
+rm -rf "$build/units" "$build/merged.dat" "$build/merged.info" "$build/annotated"
 mkdir -p "$build"
-
+for tool in verilator verilator_coverage; do
+  command -v "$tool" >/dev/null 2>&1 || { echo "missing tool: $tool"; exit 1; }
+done
 status=0
-python3 dv/scripts/run_tests.py --verilator --build "$build" --jobs "${JOBS:-$(nproc)}" "${selection[@]}" || status=1
 
-shopt -s nullglob
-data=("$build"/*/coverage.dat)
+# TOP-LEVEL LIST AT LANES 1
+# The LANES 4 top is too large for a Verilator build on this machine, so every
+# top-level test runs at LANES 1 here and the units whose LANES 4 logic the
+# LANES 1 top does not contain run in their own testbenches below.
+python3 dv/scripts/run_tests.py --verilator --lanes 1 --build "$build/top" "${selection[@]}" || status=1
+
+# UNIT TESTBENCHES
+# They run from a copy of the tree whose simulator front end is Verilator.
+if [ ${#selection[@]} -eq 0 ]; then
+  tree=$build/units/tree
+  mkdir -p "$tree"
+  cp -r rtl dv model tools "$tree/"
+  printf '#!/usr/bin/env bash\nexec "%s/dv/verilator/vsim" "$@"\n' "$PWD/$tree" >"$tree/tools/sim"
+  export VSIM_BUILD=$PWD/$build/units/verilator VSIM_COVERAGE=$PWD/$build/units/data
+  for unit in ${COVERAGE_UNITS:-fft theta}; do
+    start=$(date +%s)
+    if (cd "$tree" && BUILD=build bash dv/scripts/run_units.sh "$unit") >"$build/units/$unit.log" 2>&1; then
+      echo "PASS unit $unit under Verilator ($(( $(date +%s) - start )) s)"
+    else
+      echo "FAIL unit $unit under Verilator, see $build/units/$unit.log and $tree/build/units/$unit.log"
+      status=1
+    fi
+  done
+fi
+
+# MERGE AND JUDGE
+mapfile -t data < <(find "$build/top" "$build/units/data" -name '*.dat' 2>/dev/null | sort)
 if [ ${#data[@]} -eq 0 ]; then
   echo "no coverage data written"
   exit 1
 fi
-verilator_coverage --write "$build/merged.dat" "${data[@]}"
-verilator_coverage --annotate "$build/annotated" --annotate-min 1 "$build/merged.dat" | tail -3
-verilator_coverage --write-info "$build/merged.info" "$build/merged.dat"
-
-# COVER POINTS OF THE CHECKER
-python3 - "$build/merged.dat" <<'PY'
-import re
-import sys
-
-counts = {}
-with open(sys.argv[1], encoding="latin-1") as handle:
-    for line in handle:
-        match = re.search(r"\x01t\x02user\x01.*\x01o\x02(\w+).*' (\d+)$", line)
-        if match:
-            counts[match.group(1)] = counts.get(match.group(1), 0) + int(match.group(2))
-for name in sorted(counts):
-    print(f"{'hit ' if counts[name] else 'MISS'} {name} {counts[name]}")
-PY
+verilator_coverage --write "$build/merged.dat" "${data[@]}" || exit 1
+verilator_coverage --write-info "$build/merged.info" "$build/merged.dat" || exit 1
+verilator_coverage --annotate "$build/annotated" --annotate-min 1 "$build/merged.dat" >/dev/null || exit 1
+if [ ${#selection[@]} -eq 0 ]; then
+  python3 dv/verilator/coverage_report.py "$build/merged.dat" --missed "$build/missed.txt" || status=1
+else
+  python3 dv/verilator/coverage_report.py "$build/merged.dat" --missed "$build/missed.txt" || true
+fi
 echo "coverage written to $build/merged.info and $build/annotated"
 exit $status

@@ -1,0 +1,19 @@
+#!/usr/bin/env bash
+# Builds the top-level testbench and the RTL under Verilator with line, branch and cover-point coverage
+# Usage: dv/verilator/build.sh LANES DIR
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+lanes=$1
+directory=$2
+
+# The C++ compile of the full top needs about 1 GB per job, so the job count
+# stays at four whatever the machine has. The slow (set-up) code is compiled
+# without optimization because it runs once and dominates the compile time.
+jobs=$(( $(nproc) < 4 ? $(nproc) : 4 ))
+mkdir -p "$directory"
+exec nice -n 5 verilator --binary --timing --assert --coverage-line --coverage-user \
+  -j "$jobs" -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
+  -Wno-fatal -Wno-lint -Wno-style \
+  -f dv/verilator/verilator.f dv/verilator/coverage.vlt \
+  --top-module tb_top "-DTB_LANES=$lanes" -Mdir "$directory" -o tb_top \
+  -f rtl/bcpr.f -f dv/tb/tb.f

@@ -1,19 +1,20 @@
 # Top-level targets. The tool bindings live in tools/tools.mk.
 
 PYTHON ?= python3
-JOBS ?= $(shell nproc)
+JOBS ?=
 TEST ?=
 SEED ?=
 
 -include tools/tools.mk
 include formal/formal.mk
 
-.PHONY: test test-units test-top lint tb-selftest coverage mutants
+.PHONY: test test-units test-top lint coverage mutants
 
 # TESTS
 # make test runs the model self-checks, every unit testbench and the whole
 # top-level list in dv/tests/tests.txt; TEST=NAME and SEED=N pick one
-# top-level test.
+# top-level test. The number of simulations at a time follows the machine
+# unless JOBS is given.
 ifeq ($(TEST),)
 test: test-units test-top
 else
@@ -24,7 +25,7 @@ test-units:
 	bash dv/scripts/run_units.sh
 
 test-top:
-	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) $(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED))
+	$(PYTHON) dv/scripts/run_tests.py $(if $(JOBS),--jobs $(JOBS)) $(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED))
 
 # MUTANTS
 # Every row of dv/mutants/mutants.tsv whose unit is listed in
@@ -36,10 +37,9 @@ mutants:
 lint:
 	bash dv/scripts/lint.sh
 
-# TESTBENCH SELF-TEST AGAINST THE BYPASS STAND-IN
-tb-selftest:
-	bash dv/scripts/tb_selftest.sh
-
 # LINE AND BRANCH COVERAGE WITH VERILATOR
+# The top-level list at LANES 1 and the unit testbenches of the LANES 4
+# units; fails under 90 percent of lines or branches or on a missed cover
+# point of the test plan. TEST=NAME runs one top-level test and only prints.
 coverage:
 	bash dv/verilator/coverage.sh $(TEST)

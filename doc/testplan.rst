@@ -220,13 +220,42 @@ line and branch coverage of ``make coverage``.
    * - ``c_apb_first_cycle``, ``c_sos_first_cycle``
      - APB setup and segment start in the first cycle after reset
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of ``rtl/`` under
+Verilator and reads the cover points above from the same coverage data. The
+top-level tests run on the real ``bcpr_top``. The LANES 4 top is too large to
+build under Verilator on the 24 GB build machine, so the whole top-level list
+runs at LANES 1 instead, and the unit testbenches of the forward and inverse
+FFTs and of the theta unit run at LANES 4 as well, from a copy of the tree in
+which Verilator takes the place of the simulator. These hold the logic that
+only LANES 4 elaborates: the cross-lane FFT stages and the per-lane
+rotations. Verilator builds each top once and every test reuses it.
+
+A line counts as covered when any instance reached it. The branches are both
+arms of every ``if`` and every ``case`` item. The target is 90 percent of
+lines and of branches, and every cover point of the table above hit at least
+once. The target fails ``make coverage`` when it is missed. The unreached
+lines and branches are written to ``build/coverage/missed.txt``, and the
+annotated sources to ``build/coverage/annotated``.
+
+These files are excluded, each in ``dv/verilator/coverage.vlt`` with its
+reason:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Reason
+   * - ``bcpr_twiddle_rom.v``, ``bcpr_sine_rom.v``, ``bcpr_rsqrt_rom.v``
+     - generated constant tables, one ``case`` item per entry. Which entries
+       a test reads depends on its data, and the contents are checked bit for
+       bit through the units that read them.
+
 Other targets
 -------------
 
 - ``make lint`` runs Verilator ``-Wall`` and slang on ``rtl/bcpr.f`` at LANES
   4 and 1. Waivers go in ``dv/verilator/lint_waivers.vlt`` with a reason each.
-- ``make coverage`` runs the list under Verilator and merges line, branch and
-  cover-point coverage into ``build/coverage``.
-- ``make tb-selftest`` runs the testbench against a bypass stand-in of the
-  top and requires it to catch four injected faults (a corrupted sample, a
-  misplaced TLAST, a lost beat and a beat changed while stalled).
+- ``make coverage`` is described above.

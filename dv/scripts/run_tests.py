@@ -21,6 +21,7 @@ import zlib
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 CASE_SUMMARY = re.compile(r"^case (\S+): (\d+) passed, (\d+) failed$", re.MULTILINE)
 CASE_BEGIN = re.compile(r"case (\S+) begins")
+CASE_LENGTH = re.compile(r"^case (\S+) ran (\d+) cycles$", re.MULTILINE)
 ERROR_LINE = re.compile(r"^(\[\d+\] )?(%Error|%Fatal|ERROR|FATAL|Error|Fatal)\b")
 
 # Options of model/gen.py that decide the designed tables, with their defaults
@@ -359,6 +360,7 @@ def judge(runnable, code, log, chain_dir, args, verdict, marks):
                 errors[current] += 1
     if outside and previous is not None:
         errors[previous] += outside
+    lengths = dict(CASE_LENGTH.findall("\n".join(lines)))
     failing = [test for test in runnable if test.label() not in summaries or summaries[test.label()][1]]
     ended = "timed out" if code is None else f"exit {code}"
     last = None
@@ -386,7 +388,9 @@ def judge(runnable, code, log, chain_dir, args, verdict, marks):
                 verdict(test, False, f"output SNR short of the float model, see {test.case_dir}/snr.log")
                 continue
         begun, ended_at = marks.get(test.label(), (None, None))
-        spent = f", {ended_at - begun:.0f} s in the simulation" if begun and ended_at else ""
+        spent = f", {int(lengths.get(test.label(), 0)):,} cycles"
+        if begun and ended_at:
+            spent += f", {ended_at - begun:.0f} s in the simulation"
         verdict(test, True, f"{passed} checks{spent}")
     return unreached
 

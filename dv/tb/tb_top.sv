@@ -418,6 +418,7 @@ module tb_top;
         u_scoreboard.symbols_checked, u_scoreboard.windows_completed, u_scoreboard.sent_windows,
         u_scoreboard.windows_dropped, u_scoreboard.magnitude_checked,
         u_scoreboard.magnitude_skipped, u_apb.accesses, u_apb.max_waits);
+    $display("case %s ran %0d cycles", case_name, cycle - case_start);
     $display("case %s: %0d passed, %0d failed", case_name, case_pass, case_fail);
     total_pass += case_pass;
     total_fail += case_fail;

@@ -21,6 +21,8 @@ import zlib
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 CASE_SUMMARY = re.compile(r"^case (\S+): (\d+) passed, (\d+) failed$", re.MULTILINE)
 CASE_BEGIN = re.compile(r"case (\S+) begins")
+# The testbench's own closing error, which repeats the failures of the cases
+RUN_VERDICT = re.compile(r"tb_top\.sv:\d+: (Assertion failed in tb_top: )?test failed$")
 CASE_LENGTH = re.compile(r"^case (\S+) ran (\d+) cycles$", re.MULTILINE)
 ERROR_LINE = re.compile(r"^(\[\d+\] )?(%Error|%Fatal|ERROR|FATAL|Error|Fatal)\b")
 
@@ -352,7 +354,7 @@ def judge(runnable, code, log, chain_dir, args, verdict, marks):
             previous = current
             current = None
             continue
-        if ERROR_LINE.match(line):
+        if ERROR_LINE.match(line) and not RUN_VERDICT.search(line):
             if current is None:
                 # errors between cases count against the next case, after the last one against it
                 outside += 1

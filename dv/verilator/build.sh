@@ -11,6 +11,12 @@ directory=$2
 # without optimization because it runs once and dominates the compile time.
 jobs=$(( $(nproc) < 4 ? $(nproc) : 4 ))
 mkdir -p "$directory"
+
+# A build newer than every source is kept
+if [ -x "$directory/tb_top" ] && [ -z "$(find rtl dv/tb dv/bind dv/verilator -newer "$directory/tb_top" -print -quit)" ]; then
+  echo "$directory/tb_top is up to date"
+  exit 0
+fi
 exec nice -n 5 verilator --binary --timing --assert --coverage-line --coverage-user \
   -j "$jobs" -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
   -Wno-fatal -Wno-lint -Wno-style \

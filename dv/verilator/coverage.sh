@@ -18,7 +18,8 @@ status=0
 # The LANES 4 top is too large for a Verilator build on this machine, so every
 # top-level test runs at LANES 1 here and the units whose LANES 4 logic the
 # LANES 1 top does not contain run in their own testbenches below.
-python3 dv/scripts/run_tests.py --verilator --lanes 1 --build "$build/top" "${selection[@]}" || status=1
+python3 dv/scripts/run_tests.py --verilator --lanes 1 --build "$build/top" ${JOBS:+--jobs "$JOBS"} \
+  "${selection[@]}" || status=1
 
 # UNIT TESTBENCHES
 # They run from a copy of the tree whose simulator front end is Verilator.
@@ -28,7 +29,7 @@ if [ ${#selection[@]} -eq 0 ]; then
   cp -r rtl dv model tools "$tree/"
   printf '#!/usr/bin/env bash\nexec "%s/dv/verilator/vsim" "$@"\n' "$PWD/$tree" >"$tree/tools/sim"
   export VSIM_BUILD=$PWD/$build/units/verilator VSIM_COVERAGE=$PWD/$build/units/data
-  for unit in ${COVERAGE_UNITS:-fft theta}; do
+  for unit in ${COVERAGE_UNITS-fft theta}; do
     start=$(date +%s)
     if (cd "$tree" && BUILD=build bash dv/scripts/run_units.sh "$unit") >"$build/units/$unit.log" 2>&1; then
       echo "PASS unit $unit under Verilator ($(( $(date +%s) - start )) s)"

@@ -390,8 +390,9 @@ def judge(runnable, code, log, chain_dir, args, verdict, marks):
                 verdict(test, False, f"output SNR short of the float model, see {test.case_dir}/snr.log")
                 continue
         begun, ended_at = marks.get(test.label(), (None, None))
-        spent = f", {int(lengths.get(test.label(), 0)):,} cycles"
-        if begun and ended_at:
+        spent = f", {int(lengths[test.label()]):,} cycles" if test.label() in lengths else ""
+        # the wall time is only known where the simulator writes its output as it goes
+        if begun and ended_at and ended_at - begun >= 1:
             spent += f", {ended_at - begun:.0f} s in the simulation"
         verdict(test, True, f"{passed} checks{spent}")
     return unreached

@@ -132,9 +132,8 @@ def run(command, log, timeout):
     return result.returncode
 
 
-def run_timed(command, log, timeout):
-    """Like run, and note the wall time at which each case begins and ends."""
-    marks = {}
+def run_streamed(command, log, timeout):
+    """Like run, with the output copied to the log line by line as the simulation writes it."""
     with open(log, "a") as handle:
         handle.write("$ " + " ".join(command) + "\n")
         handle.flush()
@@ -143,24 +142,18 @@ def run_timed(command, log, timeout):
                                        stderr=subprocess.STDOUT, text=True, errors="replace")
         except OSError as error:
             handle.write(f"cannot run {command[0]}: {error}\n")
-            return 127, marks
+            return 127
         timer = threading.Timer(timeout, process.kill)
         timer.start()
         for line in process.stdout:
             handle.write(line)
-            begin = CASE_BEGIN.search(line)
-            summary = CASE_SUMMARY.match(line.rstrip("\n"))
-            if begin:
-                marks[begin.group(1)] = [time.time(), None]
-            elif summary and summary.group(1) in marks:
-                marks[summary.group(1)][1] = time.time()
         code = process.wait()
         expired = not timer.is_alive()
         timer.cancel()
         if expired:
             handle.write(f"timed out after {timeout} s\n")
-            return None, marks
-    return code, marks
+            return None
+    return code
 
 
 # CHAINS
@@ -324,15 +317,15 @@ def run_chain(number, chain, args, retry=True):
             command = ["tools/sim", "--threads", str(args.threads), "--seed", str(seed),
                        "--random-init", str(seed), "--top", "tb_top", "-D", f"TB_LANES={runnable[0].lanes}",
                        "-f", "rtl/bcpr.f", "-f", "dv/tb/tb.f", f"+cases={chain_dir}/cases.txt"]
-        code, marks = run_timed(command, log, args.timeout)
-        unreached = judge(runnable, code, log, chain_dir, args, verdict, marks)
+        code = run_streamed(command, log, args.timeout)
+        unreached = judge(runnable, code, log, chain_dir, args, verdict)
         if unreached and retry:
             for test, result in zip(unreached, run_chain(f"{number}_rest", unreached, args, False)):
                 results[id(test)] = result
     return [results[id(test)] for test in chain]
 
 
-def judge(runnable, code, log, chain_dir, args, verdict, marks):
+def judge(runnable, code, log, chain_dir, args, verdict):
     """Give each case its verdict from its own summary line and the errors printed inside it."""
     with open(log, errors="replace") as handle:
         lines = handle.read().splitlines()
@@ -389,11 +382,7 @@ def judge(runnable, code, log, chain_dir, args, verdict, marks):
             if run([sys.executable, "model/snr.py", "--case", test.case_dir], snr_log, args.timeout) != 0:
                 verdict(test, False, f"output SNR short of the float model, see {test.case_dir}/snr.log")
                 continue
-        begun, ended_at = marks.get(test.label(), (None, None))
         spent = f", {int(lengths[test.label()]):,} cycles" if test.label() in lengths else ""
-        # the wall time is only known where the simulator writes its output as it goes
-        if begun and ended_at and ended_at - begun >= 1:
-            spent += f", {ended_at - begun:.0f} s in the simulation"
         verdict(test, True, f"{passed} checks{spent}")
     return unreached
 

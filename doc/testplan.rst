@@ -240,6 +240,16 @@ once. The target fails ``make coverage`` when it is missed. The unreached
 lines and branches are written to ``build/coverage/missed.txt``, and the
 annotated sources to ``build/coverage/annotated``.
 
+With the top-level list alone, all 50 tests pass under Verilator at LANES 1
+and reach 1,771 of 1,823 lines (97.1 percent) and 672 of 693 branches (97.0
+percent). Every cover point is hit except ``c_back_to_back_start``, so ``make
+coverage`` fails. As the checker states it, that point needs a segment start
+while the open segment lacks exactly one beat, followed at once by another
+start. That is a segment cut one beat short and then a one-beat segment,
+which no test sends, and not the back-to-back start of the table above. The
+checker's property should take the last beat of a full segment (no start
+flag) followed by a start.
+
 These files are excluded, each in ``dv/verilator/coverage.vlt`` with its
 reason:
 

@@ -240,9 +240,14 @@ once. The target fails ``make coverage`` when it is missed. The unreached
 lines and branches are written to ``build/coverage/missed.txt``, and the
 annotated sources to ``build/coverage/annotated``.
 
-With the top-level list alone, all 50 tests pass under Verilator at LANES 1
-and reach 1,771 of 1,823 lines (97.1 percent) and 672 of 693 branches (97.0
-percent). Every cover point is hit except ``c_back_to_back_start``, so ``make
+All 50 top-level tests pass under Verilator at LANES 1 and reach 1,771 of
+1,823 lines (97.1 percent) and 672 of 693 branches (97.0 percent). The theta
+unit testbench passes under Verilator at LANES 1 and 4, and merging its data
+adds no line or branch, because the per-lane logic of LANES 4 repeats source
+lines that LANES 1 already reaches. The FFT unit testbench has not yet been run
+under Verilator. Verilator places no line or branch points on continuous
+assignments, so modules built only of those and of instances do not appear
+in the figures. Every cover point is hit except ``c_back_to_back_start``, so ``make
 coverage`` fails. As the checker states it, that point needs a segment start
 while the open segment lacks exactly one beat, followed at once by another
 start. That is a segment cut one beat short and then a one-beat segment,

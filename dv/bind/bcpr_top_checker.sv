@@ -215,7 +215,7 @@ module bcpr_top_checker #(
   c_window_end :
   cover property (@(posedge clk) rst_n && m_handshake && m_axis_tlast);
   c_back_to_back_start :
-  cover property (@(posedge clk) rst_n && s_handshake && s_sos && open_beats == SEG_BEATS - 1 ##1 rst_n && s_handshake && s_sos);
+  cover property (@(posedge clk) rst_n && s_handshake && !s_sos && open_beats == SEG_BEATS - 1 ##1 rst_n && s_handshake && s_sos);
   c_segment_cut_short :
   cover property (@(posedge clk) rst_n && s_handshake && s_sos && open_beats != 0);
   c_orphan_beat :

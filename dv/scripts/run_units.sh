@@ -5,12 +5,13 @@ cd "$(dirname "$0")/../.."
 export BUILD=${BUILD:-build}
 mkdir -p "$BUILD/units"
 
-declare -a names=(model fifo seg_buf fft int_fft fd_mimo theta pilot wiener out regs)
+declare -a names=(model fifo seg_buf fft fft_inv int_fft fd_mimo theta pilot wiener out regs)
 declare -A commands=(
   [model]="python3 model/test_model.py"
   [fifo]="bash dv/unit/fifo/run.sh"
   [seg_buf]="bash dv/unit/seg_buf/run.sh"
   [fft]="python3 dv/unit/fft/run_fft.py"
+  [fft_inv]="python3 dv/unit/fft/run_fft_inv.py"
   [int_fft]="python3 dv/unit/fft/run_int_fft.py"
   [fd_mimo]="bash dv/unit/fd_mimo/run.sh"
   [theta]="bash dv/unit/theta/run.sh"

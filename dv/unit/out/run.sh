@@ -10,7 +10,7 @@ for lanes in 1 4; do
   for seed in $seeds; do
     log="$build/lanes${lanes}_seed${seed}.log"
     if tools/sim --seed "$seed" --top tb_bcpr_out -I rtl -D TB_LANES="$lanes" \
-        dv/bind/bcpr_out_checker.sv dv/bind/bcpr_skid_checker.sv dv/bind/bcpr_fifo_pr_checker.sv \
+        dv/bind/bcpr_out_checker.sv dv/bind/bcpr_out_latency_checker.sv dv/bind/bcpr_skid_checker.sv dv/bind/bcpr_fifo_pr_checker.sv \
         rtl/bcpr_ram_sp.v rtl/bcpr_fifo_pr.v rtl/bcpr_skid.v rtl/bcpr_out.v \
         dv/unit/out/tb_bcpr_out.sv >"$log" 2>&1 && grep -q '^1 passed, 0 failed' "$log"; then
       echo "bcpr_out LANES $lanes seed $seed: pass"

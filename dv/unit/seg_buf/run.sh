@@ -16,7 +16,7 @@ for config in "${configs[@]}"; do
     # shellcheck disable=SC2086
     if tools/sim --random-init "$seed" --seed "$seed" --top tb_seg_buf -Irtl $config \
       rtl/bcpr_ram_sp.v rtl/bcpr_window_check.v rtl/bcpr_seg_store.v rtl/bcpr_seg_buf.v \
-      dv/models/fakeram7_*.v dv/bind/bcpr_seg_buf_checker.sv dv/unit/seg_buf/tb_seg_buf.sv; then
+      dv/models/fakeram7_*.v dv/bind/bcpr_seg_buf_checker.sv dv/bind/bcpr_seg_buf_latency_checker.sv dv/unit/seg_buf/tb_seg_buf.sv; then
       passed=$((passed + 1))
     else
       echo "FAILED: $config seed $seed"

@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second review of the plan added cases 11 to 15, and the review of the
 arithmetic revision (radix-2^3 FFTs, three-multiplication products, the D
-table by row class) added cases 16 to 18.
+table by row class) added cases 16 to 18. A later reading of the RTL added
+case 19, which changed the input port's timing.
 Each row gives the failing case, its severity, the change we made, and the
 test or run that covers it. Test names are those of ``make test``.
 
@@ -154,3 +155,13 @@ test or run that covers it. Test names are those of ``make test``.
      - The residue is taken modulo LANES. LANES 1 has one class and reads
        the RAM by offset.
      - smoke_lanes1 (P 32), wiener_p16_lanes1 (P 16)
+   * - 19
+     - ``s_axis_tready`` was formed in the same cycle from ``rst_n`` and the
+       segment-start bit of the offered beat, so the reset net and an input
+       port reached an output port through logic.
+     - medium
+     - ``s_axis_tready`` comes from a register that reset clears, decided a
+       cycle ahead. A start beat that cuts a segment short is taken into a
+       one-beat holding register and admitted after the padding.
+     - reset_storm, reset_storm_stall, reset_sides, short_orphan,
+       back_to_back

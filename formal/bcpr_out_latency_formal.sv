@@ -49,7 +49,6 @@ module bcpr_out_latency_formal #(
       .rst_n        (rst_n),
       .z_valid      (z_valid),
       .z_data       (z_data),
-      .z_lane_en    (1'b1),
       .z_pilot      (z_pilot),
       .z_first      (z_first),
       .z_last       (z_last),

@@ -229,7 +229,8 @@ module bcpr_out #(
   endgenerate
 
   assign m_axis_tdata  = out_entry[BEAT_W-1:0];
-  assign m_axis_tlast  = out_entry[ENTRY_LAST];
+  // The skid data registers have no reset, so TLAST is gated to be known after reset
+  assign m_axis_tlast  = m_axis_tvalid && out_entry[ENTRY_LAST];
   assign out_credit    = credit_reg;
   assign seg_done      = seg_done_reg;
   assign seg_done_bank = seg_done_bank_reg;

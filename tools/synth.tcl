@@ -1,27 +1,15 @@
 # Synthesis of the block or one unit at the slow corner
 # Arguments: repository folder, ASAP7 platform folder, output folder, top
-# module, effort, then parameter overrides as NAME=VALUE
+# module, effort, a list of parameter overrides as NAME=VALUE and a list of
+# submodules that stay black boxes, each synthesized by a run of its own
 set repo [lindex $argv 0]
 set platform [lindex $argv 1]
 set out [lindex $argv 2]
 set top [lindex $argv 3]
 set effort [lindex $argv 4]
-set overrides [lrange $argv 5 end]
-set lib_dir $platform/lib/NLDM
-
-# LIBRARIES
-# The same list as the full-size run, standard cells first for the time unit.
-set libs [list \
-  $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
-  $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
-  $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-  $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-  $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib]
-set macros {fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256}
-foreach macro $macros {
-  lappend libs $lib_dir/$macro.lib
-}
-read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
+set overrides [lindex $argv 5]
+set boxes [lindex $argv 6]
+source [file dirname [info script]]/libraries.tcl
 
 # SOURCES
 # The whole file list is read, and the top picks the unit with its submodules.
@@ -38,6 +26,9 @@ close $list_file
 set read_args [list -top $top -include $repo/rtl -define BCPR_MACROS=1]
 foreach override $overrides {
   lappend read_args -parameter $override
+}
+foreach box $boxes {
+  lappend read_args -blackbox $box
 }
 read_rtl {*}$read_args $files
 set_design_rules -same_polarity
@@ -74,25 +65,36 @@ foreach {match left right} [regexp -all -inline {(\S+) \*\s+(\S)} [read $words_f
 }
 close $words_file
 
-set cells [get_cells -hierarchical *]
+set cell_count 0
 set registers 0
 set macro_count 0
-foreach cell $cells {
-  if {[string match DFF* [get_property $cell ref_name]]} {
+foreach cell [get_cells -hierarchical *] {
+  set ref_name [get_property $cell ref_name]
+  if {[lsearch -exact $boxes $ref_name] >= 0} {
+    continue
+  }
+  incr cell_count
+  if {[string match DFF* $ref_name]} {
     incr registers
   }
   if {[get_property $cell is_macro]} {
     incr macro_count
   }
 }
+set slack [worst_slack -max]
+if {$slack > 1e29} {
+  set slack none
+} else {
+  set slack [format %.1f $slack]
+}
 
 set summary [open $out/summary.txt w]
 puts $summary "unit $top"
-puts $summary "parameters $overrides"
+puts $summary "parameters [join $overrides ,]"
 puts $summary "effort $effort"
-puts $summary "worst_setup_slack_ps [format %.1f [worst_slack -max]]"
+puts $summary "worst_setup_slack_ps $slack"
 puts $summary "total_negative_slack_ps [format %.1f [total_negative_slack -max]]"
-puts $summary "cells [llength $cells]"
+puts $summary "cells $cell_count"
 puts $summary "registers $registers"
 puts $summary "macros $macro_count"
 puts $summary "multipliers $products"
@@ -108,4 +110,24 @@ report_cell_usage -flat
 report_memories
 report_estimate -path_count 4
 write_netlist $out/$top.v
+
+# BLACK BOXES
+# A box keeps its parameters in the netlist, and its own run writes the
+# module without them, so they are dropped here for the link of the block.
+# The count of places goes to the summary for the block's totals.
+if {[llength $boxes] > 0} {
+  set netlist_file [open $out/$top.v]
+  set netlist [read $netlist_file]
+  close $netlist_file
+  set parameter {\.[A-Za-z_0-9]+\([^()]*\)}
+  set places [open $out/boxes.txt w]
+  foreach box $boxes {
+    regsub -all "(\\n\\s*$box) #\\($parameter\(, $parameter\)*\\) " $netlist {\1 } netlist
+    puts $places "$box [regexp -all "\\n\\s*$box \[^ \]+ \\(" $netlist]"
+  }
+  close $places
+  set netlist_file [open $out/$top.v w]
+  puts -nonewline $netlist_file $netlist
+  close $netlist_file
+}
 puts "synthesis finished"

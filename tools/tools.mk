@@ -5,7 +5,7 @@ SYNTH_TOOL := gatesyn
 ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
 BUILD ?= build
 
-.PHONY: elab synth synth-top synth-unit
+.PHONY: elab synth synth-parts synth-link synth-top synth-unit
 
 # ELABORATION CHECK
 # Both builds are read whole; latches, combinational loops, undriven and
@@ -22,22 +22,41 @@ elab:
 
 # FULL-SIZE SYNTHESIS
 # The LANES 4 build, every array over 4,096 bits on macros, unit by unit from
-# one script and one SDC. The whole block in one run needs more memory than
-# the 24 GB machine has (synth-top).
+# one script and one SDC. A unit that does not fit in memory is split along
+# its own submodules, which are synthesized apart and stay black boxes in the
+# unit's run. The top is synthesized with the units as black boxes, and the
+# netlists are then linked and timed as one block at the slow corner.
 SYNTH_UNITS := bcpr_seg_buf bcpr_int_fft bcpr_fd_mimo bcpr_theta bcpr_pilot bcpr_wiener bcpr_out bcpr_regs
-synth:
+SYNTH_APART := bcpr_wiener_dtable bcpr_wiener_mac
+SYNTH_BOXES_bcpr_wiener := bcpr_wiener_dtable bcpr_wiener_mac
+SYNTH_BOXES_bcpr_top := $(SYNTH_UNITS)
+SYNTH_PARAMS_bcpr_wiener_mac :=
+SYNTH_PARTS := $(SYNTH_APART) $(SYNTH_UNITS) bcpr_top
+synth_params = $(if $(filter undefined,$(origin SYNTH_PARAMS_$(1))),LANES=4,$(SYNTH_PARAMS_$(1)))
+
+synth: synth-parts synth-link
+
+synth-parts:
 	@mkdir -p $(BUILD)/synth
-	@set -e; for unit in $(SYNTH_UNITS); do \
-	  $(MAKE) -s synth-unit UNIT=$$unit UNIT_PARAMS=LANES=4 UNIT_DIR=$(BUILD)/synth/$$unit > /dev/null \
-	    || { echo "synthesis of $$unit FAILED, see $(BUILD)/synth/$$unit/synth.log"; exit 1; }; \
-	done
-	@for unit in $(SYNTH_UNITS); do paste -s -d ' ' $(BUILD)/synth/$$unit/summary.txt; done \
-	  | tee $(BUILD)/synth/summary.txt
+	@set -e; $(foreach part,$(SYNTH_PARTS), \
+	  echo "synthesis of $(part)"; \
+	  $(MAKE) -s synth-unit UNIT=$(part) UNIT_PARAMS="$(call synth_params,$(part))" \
+	    UNIT_BOXES="$(SYNTH_BOXES_$(part))" UNIT_DIR=$(BUILD)/synth/$(part) > /dev/null \
+	    || { echo "synthesis of $(part) FAILED, see $(BUILD)/synth/$(part)/synth.log"; exit 1; };)
+
+# The link and timing of the parts already in $(BUILD)/synth
+synth-link:
+	@rm -rf $(BUILD)/synth/block
+	@mkdir -p $(BUILD)/synth/block
+	$(SYNTH_TOOL) tools/sta_block.tcl $(CURDIR) $(ASAP7_DIR) $(BUILD)/synth bcpr_top "$(SYNTH_PARTS)" \
+	  > $(BUILD)/synth/block/timing.log 2>&1 || { tail -20 $(BUILD)/synth/block/timing.log; exit 1; }
+	@grep -q "^block timing finished" $(BUILD)/synth/block/timing.log
+	@cat $(BUILD)/synth/summary.txt
 
 synth-top:
 	@rm -rf $(BUILD)/synth_top
 	@mkdir -p $(BUILD)/synth_top
-	$(SYNTH_TOOL) tools/synth.tcl $(CURDIR) $(ASAP7_DIR) $(BUILD)/synth_top bcpr_top 2 LANES=4 \
+	$(SYNTH_TOOL) tools/synth.tcl $(CURDIR) $(ASAP7_DIR) $(BUILD)/synth_top bcpr_top 2 LANES=4 "" \
 	  > $(BUILD)/synth_top/synth.log 2>&1 || { tail -20 $(BUILD)/synth_top/synth.log; exit 1; }
 	@grep -q "^synthesis finished" $(BUILD)/synth_top/synth.log
 	@cat $(BUILD)/synth_top/summary.txt
@@ -48,12 +67,13 @@ synth-top:
 UNIT ?= bcpr_theta
 UNIT_PARAMS ?= LANES=4
 UNIT_EFFORT ?= 2
+UNIT_BOXES ?=
 UNIT_DIR ?= $(BUILD)/synth_unit/$(UNIT)
 synth-unit:
 	@rm -rf $(UNIT_DIR)
 	@mkdir -p $(UNIT_DIR)
 	$(SYNTH_TOOL) tools/synth.tcl $(CURDIR) $(ASAP7_DIR) $(UNIT_DIR) $(UNIT) $(UNIT_EFFORT) \
-	  $(UNIT_PARAMS) > $(UNIT_DIR)/synth.log 2>&1 || { tail -20 $(UNIT_DIR)/synth.log; exit 1; }
+	  "$(UNIT_PARAMS)" "$(UNIT_BOXES)" > $(UNIT_DIR)/synth.log 2>&1 || { tail -20 $(UNIT_DIR)/synth.log; exit 1; }
 	@grep -q "^synthesis finished" $(UNIT_DIR)/synth.log
 	@grep "^Endpoint .*, from " $(UNIT_DIR)/synth.log > $(UNIT_DIR)/endpoints.txt || true
 	@cat $(UNIT_DIR)/summary.txt
@@ -62,3 +82,4 @@ synth-unit:
 tools-check:
 	@command -v poppy >/dev/null 2>&1 || { echo "missing: poppy (simulator)"; exit 1; }
 	@command -v gatesyn >/dev/null 2>&1 || { echo "missing: gatesyn (synthesis)"; exit 1; }
+

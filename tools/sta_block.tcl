@@ -1,0 +1,121 @@
+# Timing of the linked block netlist at the slow corner
+# Arguments: repository folder, ASAP7 platform folder, folder of the part
+# runs, top module, then the parts, each a folder of that name below the
+# part folder with the netlist, summary.txt and, where the part holds black
+# boxes, boxes.txt
+set repo [lindex $argv 0]
+set platform [lindex $argv 1]
+set parts_dir [lindex $argv 2]
+set top [lindex $argv 3]
+set parts [lindex $argv 4]
+source [file dirname [info script]]/libraries.tcl
+
+proc read_lines {path} {
+  set channel [open $path]
+  set lines [split [string trim [read $channel]] "\n"]
+  close $channel
+  return $lines
+}
+
+# PART FIGURES
+foreach part $parts {
+  foreach line [read_lines $parts_dir/$part/summary.txt] {
+    set figure($part,[lindex $line 0]) [lrange $line 1 end]
+  }
+  set places($part) {}
+  if {[file exists $parts_dir/$part/boxes.txt]} {
+    foreach line [read_lines $parts_dir/$part/boxes.txt] {
+      lappend places($part) [lindex $line 0] [lindex $line 1]
+    }
+  }
+}
+
+# Totals of a part with every box below it, and its worst slack over them
+proc part_total {part name} {
+  global figure places
+  set total $figure($part,$name)
+  foreach {box count} $places($part) {
+    set total [expr {$total + $count * [part_total $box $name]}]
+  }
+  return $total
+}
+
+proc part_slack {part} {
+  global figure places
+  set slack $figure($part,worst_setup_slack_ps)
+  foreach {box count} $places($part) {
+    set box_slack [part_slack $box]
+    if {$slack eq "none" || ($box_slack ne "none" && $box_slack < $slack)} {
+      set slack $box_slack
+    }
+  }
+  return $slack
+}
+
+# LINK
+set netlists {}
+foreach part $parts {
+  lappend netlists $parts_dir/$part/$part.v
+}
+read_rtl -top $top $netlists
+link_design -as_written $top
+
+# CONSTRAINTS
+read_sdc $repo/syn/bcpr.sdc
+read_sdc $repo/syn/bcpr_synth.sdc
+
+# REPORTS
+set out $parts_dir/block
+file mkdir $out
+report_checks -path_count 2000 -format end > $out/endpoints.txt
+report_checks -path_count 10 > $out/paths.txt
+report_wns -max
+report_tns -max
+
+# Paths from one unit into another, by the first level of the names at both
+# ends of the worst endpoints
+set crossings {}
+foreach line [read_lines $out/endpoints.txt] {
+  if {[regexp {^Endpoint (\S+), slack (\S+), from (\S+)} $line match endpoint slack startpoint]} {
+    set end_unit [lindex [split $endpoint ./] 0]
+    set start_unit [lindex [split $startpoint ./] 0]
+    if {$end_unit ne $start_unit} {
+      lappend crossings [list $slack $startpoint $endpoint]
+    }
+  }
+}
+
+set block_slack [worst_slack -max]
+set summary [open $parts_dir/summary.txt w]
+puts $summary [format "%-22s %10s %10s %10s %7s %12s" unit slack_ps cells registers macros multipliers]
+foreach part $places($top) {
+  if {[info exists seen($part)]} {
+    continue
+  }
+  set seen($part) 1
+  puts $summary [format "%-22s %10s %10d %10d %7d %12d" $part [part_slack $part] \
+    [part_total $part cells] [part_total $part registers] [part_total $part macros] \
+    [part_total $part multipliers]]
+}
+puts $summary [format "%-22s %10.1f %10d %10d %7d %12d" "block (linked)" $block_slack \
+  [part_total $top cells] [part_total $top registers] [part_total $top macros] \
+  [part_total $top multipliers]]
+puts $summary "block total negative slack ps [format %.1f [total_negative_slack -max]]"
+puts $summary "worst endpoints of the linked block:"
+set shown 0
+foreach line [read_lines $out/endpoints.txt] {
+  if {[string match "Endpoint *" $line] && $shown < 10} {
+    puts $summary "  $line"
+    incr shown
+  }
+}
+if {[llength $crossings] > 0} {
+  puts $summary "worst paths between units among the [expr {$shown > 0 ? 2000 : 0}] worst endpoints:"
+  foreach crossing [lrange [lsort -real -index 0 $crossings] 0 9] {
+    puts $summary "  slack [lindex $crossing 0] from [lindex $crossing 1] to [lindex $crossing 2]"
+  }
+} else {
+  puts $summary "no path between units among the 2000 worst endpoints"
+}
+close $summary
+puts "block timing finished"

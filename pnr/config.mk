@@ -1,0 +1,38 @@
+# Layout of one unit of the LANES 1 build on ASAP7
+# PNR_UNIT names the unit and PNR_NETLIST its synthesized netlist.
+export PLATFORM    = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_REPO)/syn/bcpr.sdc
+
+# MACROS
+# Arrays over 4,096 bits are on the one-port fakeram macros. Their Liberty
+# files have one corner, so the same files serve both.
+PNR_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+# Setup and hold are signed off at the slow and the fast corner.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION ?= 30
+export PLACE_DENSITY ?= 0.60
+export CORE_MARGIN = 2
+
+# Hold is repaired with some margin, because the fast corner is timed with
+# the same wires as the slow one.
+export HOLD_SLACK_MARGIN ?= 20
+export SETUP_SLACK_MARGIN ?= 0
+
+export NUM_CORES ?= 4
+
+export POST_CTS_TCL = $(PNR_REPO)/pnr/post_cts.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_REPO)/pnr/signoff.tcl

@@ -83,3 +83,32 @@ tools-check:
 	@command -v poppy >/dev/null 2>&1 || { echo "missing: poppy (simulator)"; exit 1; }
 	@command -v gatesyn >/dev/null 2>&1 || { echo "missing: gatesyn (synthesis)"; exit 1; }
 
+# PLACE AND ROUTE OF THE LANES 1 BUILD
+# One unit at a time (PNR_UNIT), synthesized by the script above and laid out
+# by the stock flow with laypnr as its OpenROAD. make pnr-all runs every unit.
+PNR_TOOL := laypnr
+PNR_UNIT ?= bcpr_regs
+PNR_UNITS := bcpr_regs bcpr_seg_buf bcpr_out bcpr_pilot bcpr_fd_mimo bcpr_int_fft bcpr_theta bcpr_wiener
+PNR_DIR = $(BUILD)/pnr/$(PNR_UNIT)
+PNR_CORES ?= 4
+.PHONY: pnr pnr-all pnr-synth pnr-layout pnr-check
+
+pnr: pnr-synth pnr-layout pnr-check
+
+pnr-synth:
+	@$(MAKE) -s synth-unit UNIT=$(PNR_UNIT) UNIT_PARAMS=LANES=1 UNIT_DIR=$(PNR_DIR)/synth > /dev/null \
+	  || { echo "synthesis of $(PNR_UNIT) FAILED, see $(PNR_DIR)/synth/synth.log"; exit 1; }
+
+pnr-layout:
+	@rm -rf $(PNR_DIR)/flow
+	@mkdir -p $(PNR_DIR)/flow
+	@echo "layout of $(PNR_UNIT), log in $(PNR_DIR)/flow/flow.log"
+	@$(MAKE) -C $(PNR_DIR)/flow -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+	  PNR_UNIT=$(PNR_UNIT) PNR_NETLIST=$(abspath $(PNR_DIR)/synth/$(PNR_UNIT).v) PNR_REPO=$(CURDIR) \
+	  OPENROAD_EXE=$$(command -v $(PNR_TOOL)) NUM_CORES=$(PNR_CORES) WORK_HOME=. \
+	  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr/align_ports.tcl finish \
+	  > $(PNR_DIR)/flow/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow/flow.log; exit 1; }
+
+pnr-check:
+	@$(PYTHON) pnr/check_layout.py $(PNR_DIR)/flow $(PNR_UNIT) > $(PNR_DIR)/signoff.txt; \
+	  status=$$?; cat $(PNR_DIR)/signoff.txt; exit $$status

@@ -1,7 +1,8 @@
 # Synthesis of the block or one unit at the slow corner
 # Arguments: repository folder, ASAP7 platform folder, output folder, top
 # module, effort, a list of parameter overrides as NAME=VALUE and a list of
-# submodules that stay black boxes, each synthesized by a run of its own
+# submodules that stay black boxes, each synthesized by a run of its own, and
+# 1 to keep the inner stages that guide the equivalence checker
 set repo [lindex $argv 0]
 set platform [lindex $argv 1]
 set out [lindex $argv 2]
@@ -9,6 +10,7 @@ set top [lindex $argv 3]
 set effort [lindex $argv 4]
 set overrides [lindex $argv 5]
 set boxes [lindex $argv 6]
+set keep_stages [expr {[lindex $argv 7] eq "1"}]
 source [file dirname [info script]]/libraries.tcl
 
 # SOURCES
@@ -49,7 +51,11 @@ set_layout_estimate -figures {pin_trees 2 hand_over 0 derate 0.05 aim 0.92}
 set_register_copies -max_fanout 16
 
 set_thread_count 8
-synthesize -effort $effort
+if {$keep_stages} {
+  synthesize -effort $effort -stages $out/stages
+} else {
+  synthesize -effort $effort
+}
 
 # REPORTS
 # Registers are the flip-flop cells. Multipliers are the products of two

@@ -68,12 +68,13 @@ UNIT ?= bcpr_theta
 UNIT_PARAMS ?= LANES=4
 UNIT_EFFORT ?= 2
 UNIT_BOXES ?=
+UNIT_STAGES ?= 0
 UNIT_DIR ?= $(BUILD)/synth_unit/$(UNIT)
 synth-unit:
 	@rm -rf $(UNIT_DIR)
 	@mkdir -p $(UNIT_DIR)
 	$(SYNTH_TOOL) tools/synth.tcl $(CURDIR) $(ASAP7_DIR) $(UNIT_DIR) $(UNIT) $(UNIT_EFFORT) \
-	  "$(UNIT_PARAMS)" "$(UNIT_BOXES)" > $(UNIT_DIR)/synth.log 2>&1 || { tail -20 $(UNIT_DIR)/synth.log; exit 1; }
+	  "$(UNIT_PARAMS)" "$(UNIT_BOXES)" "$(UNIT_STAGES)" > $(UNIT_DIR)/synth.log 2>&1 || { tail -20 $(UNIT_DIR)/synth.log; exit 1; }
 	@grep -q "^synthesis finished" $(UNIT_DIR)/synth.log
 	@grep "^Endpoint .*, from " $(UNIT_DIR)/synth.log > $(UNIT_DIR)/endpoints.txt || true
 	@cat $(UNIT_DIR)/summary.txt
@@ -91,12 +92,12 @@ PNR_UNIT ?= bcpr_regs
 PNR_UNITS := bcpr_regs bcpr_seg_buf bcpr_out bcpr_pilot bcpr_fd_mimo bcpr_int_fft bcpr_theta bcpr_wiener
 PNR_DIR = $(BUILD)/pnr/$(PNR_UNIT)
 PNR_CORES ?= 4
-.PHONY: pnr pnr-all pnr-synth pnr-layout pnr-check
+.PHONY: pnr pnr-all pnr-synth pnr-layout pnr-check pnr-eq
 
-pnr: pnr-synth pnr-layout pnr-check
+pnr: pnr-synth pnr-layout pnr-check pnr-eq
 
 pnr-synth:
-	@$(MAKE) -s synth-unit UNIT=$(PNR_UNIT) UNIT_PARAMS=LANES=1 UNIT_DIR=$(PNR_DIR)/synth > /dev/null \
+	@$(MAKE) -s synth-unit UNIT=$(PNR_UNIT) UNIT_PARAMS=LANES=1 UNIT_STAGES=1 UNIT_DIR=$(PNR_DIR)/synth > /dev/null \
 	  || { echo "synthesis of $(PNR_UNIT) FAILED, see $(PNR_DIR)/synth/synth.log"; exit 1; }
 
 pnr-layout:
@@ -112,3 +113,18 @@ pnr-layout:
 pnr-check:
 	@$(PYTHON) pnr/check_layout.py $(PNR_DIR)/flow $(PNR_UNIT) > $(PNR_DIR)/signoff.txt; \
 	  status=$$?; cat $(PNR_DIR)/signoff.txt; exit $$status
+
+# The routed netlist against the RTL
+pnr-eq:
+	@tools/pnr/equivalence.sh $(CURDIR) $(ASAP7_DIR) $(PNR_UNIT) $(PNR_DIR)/synth \
+	  $(PNR_DIR)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v $(PNR_DIR)/equivalence
+
+# Every unit in turn; a unit that fails does not stop the others
+pnr-all:
+	@mkdir -p $(BUILD)/pnr
+	@rm -f $(BUILD)/pnr/summary.txt
+	@status=0; for unit in $(PNR_UNITS); do \
+	  start=$$(date +%s); \
+	  if $(MAKE) -s pnr PNR_UNIT=$$unit; then result=pass; else result=FAILED; status=1; fi; \
+	  echo "$$unit $$result $$(( $$(date +%s) - start )) s" >> $(BUILD)/pnr/summary.txt; \
+	done; cat $(BUILD)/pnr/summary.txt; exit $$status

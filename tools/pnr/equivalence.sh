@@ -1,0 +1,69 @@
+#!/usr/bin/env bash
+# Equivalence of one LANES 1 unit's netlist with its RTL, by eqcheck
+# Usage: tools/pnr/equivalence.sh REPO PLATFORM UNIT SYNTH_DIR NETLIST WORK_DIR
+# The synthesis folder holds the inner stages that guide the check. Only an
+# equivalent verdict (exit 0) passes; no answer (exit 2) is a failure.
+set -euo pipefail
+repo=$1
+platform=$2
+unit=$3
+synth_dir=$4
+netlist=$5
+work=$6
+
+lib_dir=$platform/lib/NLDM
+libs=(
+  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
+  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+)
+for macro in fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256; do
+  libs+=("$lib_dir/$macro.lib")
+done
+
+# The checker refuses inputs in its own folder and paths through links, so
+# the inputs are copied one folder below a real working folder.
+rm -rf "$work"
+mkdir -p "$work/in"
+work=$(realpath "$work")
+cp "$netlist" "$work/in/net.v"
+cp -r "$synth_dir/stages" "$work/in/stages"
+
+# REFERENCE
+lib_args=()
+for lib in "${libs[@]}"; do
+  lib_args+=(--lib "$lib")
+done
+(cd "$repo" && gatesyn ref --top "$unit" "${lib_args[@]}" -I rtl -D BCPR_MACROS=1 -G LANES=1 \
+  -f rtl/bcpr.f -o "$work/in/ref.v" --findings "$work/in/ref.findings") > "$work/ref.log" 2>&1
+
+# JOB
+{
+  echo "input_paths:"
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"
+  echo "verilog_design1_top: '$unit'"
+  echo "verilog_design2_top: '$unit'"
+  echo "liberty_files:"
+  for lib in "${libs[@]}"; do
+    echo "  - '$lib'"
+  done
+  echo "mode: replace"
+  echo "golden_x: free"
+  echo "coarse_cells: true"
+  echo "clock: ['clk']"
+  echo "hints: ['in/stages']"
+  echo "budget_wall_s: 3600"
+  echo "report_json: 'report.json'"
+} > "$work/job.yaml"
+
+cd "$work"
+status=0
+eqcheck --config job.yaml > eqcheck.log 2>&1 || status=$?
+grep "Verdict:" eqcheck.log | sed 's/^.*Verdict: /equivalence of '"$unit"': /' || true
+if [ "$status" -ne 0 ]; then
+  echo "equivalence of $unit FAILED (exit $status), see $work/eqcheck.log"
+fi
+exit "$status"

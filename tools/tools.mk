@@ -92,7 +92,7 @@ PNR_UNIT ?= bcpr_regs
 PNR_UNITS := bcpr_regs bcpr_seg_buf bcpr_out bcpr_pilot bcpr_fd_mimo bcpr_int_fft bcpr_theta bcpr_wiener
 PNR_DIR = $(BUILD)/pnr/$(PNR_UNIT)
 PNR_CORES ?= 4
-.PHONY: pnr pnr-all pnr-synth pnr-layout pnr-check pnr-eq
+.PHONY: pnr pnr-all pnr-synth pnr-layout pnr-check pnr-eq pnr-gates
 
 pnr: pnr-synth pnr-layout pnr-check pnr-eq
 
@@ -128,3 +128,13 @@ pnr-all:
 	  if $(MAKE) -s pnr PNR_UNIT=$$unit; then result=pass; else result=FAILED; status=1; fi; \
 	  echo "$$unit $$result $$(( $$(date +%s) - start )) s" >> $(BUILD)/pnr/summary.txt; \
 	done; cat $(BUILD)/pnr/summary.txt; exit $$status
+
+# One top-level test on the synthesized LANES 1 block, from X
+PNR_GATE_TEST ?= smoke_lanes1
+pnr-gates:
+	@for unit in $(SYNTH_UNITS); do \
+	  test -f $(BUILD)/pnr/$$unit/synth/$$unit.v || $(MAKE) -s pnr-synth PNR_UNIT=$$unit || exit 1; \
+	done
+	@$(MAKE) -s synth-unit UNIT=bcpr_top UNIT_PARAMS=LANES=1 UNIT_BOXES="$(SYNTH_UNITS)" \
+	  UNIT_DIR=$(BUILD)/pnr/bcpr_top/synth > /dev/null
+	@tools/pnr/gate_sim.sh $(CURDIR) $(ASAP7_DIR) $(BUILD)/pnr $(PNR_GATE_TEST) $(BUILD)/pnr/gate_sim

@@ -20,20 +20,32 @@ module bcpr_gate_checker (
     end
   end
 
-  a_controls_known :
-  assert property (@(posedge clk) reset_seen_reg |-> !$isunknown(
-      {s_axis_tready, m_axis_tvalid, m_axis_tlast, s_apb_pready, s_apb_pslverr, irq}
-  ))
-  else
-    $error(
-        "control output unknown: tready %b tvalid %b tlast %b pready %b pslverr %b irq %b",
-        s_axis_tready,
-        m_axis_tvalid,
-        m_axis_tlast,
-        s_apb_pready,
-        s_apb_pslverr,
-        irq
-    );
+  // The first few cycles with an unknown output are reported, then only
+  // counted, so that the test still runs to its own summary.
+  localparam integer REPORT_LIMIT = 5;
+  integer unknown_cycles = 0;
+
+  always @(posedge clk) begin
+    if (reset_seen_reg) begin
+      a_controls_known :
+      assert (!$isunknown(
+          {s_axis_tready, m_axis_tvalid, m_axis_tlast, s_apb_pready, s_apb_pslverr, irq}
+      ))
+      else begin
+        unknown_cycles = unknown_cycles + 1;
+        if (unknown_cycles <= REPORT_LIMIT) begin
+          $error("control output unknown: tready %b tvalid %b tlast %b pready %b pslverr %b irq %b",
+                 s_axis_tready, m_axis_tvalid, m_axis_tlast, s_apb_pready, s_apb_pslverr, irq);
+        end
+      end
+    end
+  end
+
+  final begin
+    if (unknown_cycles > REPORT_LIMIT) begin
+      $error("control outputs unknown in %0d cycles in all", unknown_cycles);
+    end
+  end
 
 endmodule
 

@@ -72,23 +72,29 @@ report_checks -path_count 10 > $out/paths.txt
 report_wns -max
 report_tns -max
 
-# Paths from one unit into another, by the first level of the names at both
-# ends of the worst endpoints
+# PATHS BETWEEN UNITS
+# The top holds no logic, so a path between units is a path through one of
+# the top's own wires.
+set top_wires {}
+foreach line [read_lines $parts_dir/$top/$top.v] {
+  if {[regexp {^\s*wire\s+(?:\[[^]]*\]\s*)?(\S+);} $line match wire]} {
+    lappend top_wires $wire
+  }
+}
+set crossing_nets [get_nets -quiet $top_wires]
+report_checks -through $crossing_nets -path_count 2000 -format end > $out/crossings.txt
+report_checks -through $crossing_nets -path_count 5 > $out/crossing_paths.txt
 set crossings {}
-foreach line [read_lines $out/endpoints.txt] {
+foreach line [read_lines $out/crossings.txt] {
   if {[regexp {^Endpoint (\S+), slack (\S+), from (\S+)} $line match endpoint slack startpoint]} {
-    set end_unit [lindex [split $endpoint ./] 0]
-    set start_unit [lindex [split $startpoint ./] 0]
-    if {$end_unit ne $start_unit} {
-      lappend crossings [list $slack $startpoint $endpoint]
-    }
+    lappend crossings [list $slack $startpoint $endpoint]
   }
 }
 
 set block_slack [worst_slack -max]
 set summary [open $parts_dir/summary.txt w]
 puts $summary [format "%-22s %10s %10s %10s %7s %12s" unit slack_ps cells registers macros multipliers]
-foreach part $places($top) {
+foreach {part count} $places($top) {
   if {[info exists seen($part)]} {
     continue
   }
@@ -109,13 +115,14 @@ foreach line [read_lines $out/endpoints.txt] {
     incr shown
   }
 }
+puts $summary "wires between units [llength $crossing_nets] of [llength $top_wires] found in the link"
 if {[llength $crossings] > 0} {
-  puts $summary "worst paths between units among the [expr {$shown > 0 ? 2000 : 0}] worst endpoints:"
+  puts $summary "worst paths between units:"
   foreach crossing [lrange [lsort -real -index 0 $crossings] 0 9] {
     puts $summary "  slack [lindex $crossing 0] from [lindex $crossing 1] to [lindex $crossing 2]"
   }
 } else {
-  puts $summary "no path between units among the 2000 worst endpoints"
+  puts $summary "no timed path between units"
 }
 close $summary
 puts "block timing finished"

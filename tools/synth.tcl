@@ -57,6 +57,10 @@ if {$keep_stages} {
   synthesize -effort $effort
 }
 
+# The netlist is written ahead of the reports, which on the largest parts
+# take memory of their own.
+write_netlist $out/$top.v
+
 # REPORTS
 # Registers are the flip-flop cells. Multipliers are the products of two
 # signals that remain in the word-level design after optimisation, so
@@ -115,8 +119,6 @@ report_design_area
 report_cell_usage -flat
 report_memories
 report_estimate -path_count 4
-write_netlist $out/$top.v
-
 # BLACK BOXES
 # A box keeps its parameters in the netlist, and its own run writes the
 # module without them, so they are dropped here for the link of the block.

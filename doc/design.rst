@@ -271,3 +271,54 @@ stage holds one multiply or one carry-propagate add (1.5 ns and 1.1 ns at the
 slow corner against a 2.25 ns clock). Longer sums are carry-save trees that
 end in one carry-propagate add, and a pre-add before a multiply has its own
 stage.
+
+Implementation
+--------------
+
+Synthesis and block timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We synthesize the LANES 4 build at the slow ASAP7 corner against the 2.25 ns
+clock, unit by unit, with every array over 4,096 bits on the one-port
+macros. bcpr_wiener is too large for one run, so its D table and its tap
+multiply-accumulate block are synthesized apart and stay black boxes in the
+run of the rest of the unit. The top is synthesized with all eight units as
+black boxes. ``make synth`` then links every netlist into the whole block
+and times it in one run with the block constraints, so that the paths
+between parts and between units are timed as well. Its summary gives, for
+each unit, the worst setup slack of its own run, cells, registers, macros
+and multipliers, and for the linked block the worst slack and the worst
+endpoints and paths between units.
+
+Multipliers are counted as the products of two signals that remain in the
+word-level design after optimization. Products by constants, which become
+sums, are left out, and so are products that the RTL writes out as rows of
+partial products into a carry-save tree (the Wiener taps), which synthesis
+reads as adders.
+
+The block constraints (``syn/bcpr.sdc``) give every port 40 percent of the
+cycle outside the block and at least 20 ps of hold margin. Port delays are
+given against a virtual clock of the same period, which the router gives the
+arrival of the block's own tree. There is one timing exception, in
+``syn/bcpr_synth.sdc``: before placement the reset input is a false path,
+because its tree is built only in layout.
+
+Layout
+~~~~~~
+
+The layout build is LANES 1. The block is well over 40,000 cells at LANES 1,
+so we lay it out unit by unit, each from the same configuration
+(``pnr/config.mk``) and the block constraints. The floorplan is sized by a
+30 percent utilization so that the 166 um tall 2048x39 macros fit the
+smaller units. Hold is repaired once more after the clock tree with a larger
+buffer budget (``pnr/post_cts.tcl``), because every port of a unit has a
+hold check. Sign-off is at the slow (WC) and fast (BC) corners.
+``pnr/check_layout.py`` reads the flow's reports and fails a unit on any
+router DRC or antenna violation, an unrouted net, negative setup or hold
+slack at either corner, or a report it cannot find or parse.
+
+Each routed netlist is proved equal to the RTL of its unit. One top-level
+test runs on the synthesized LANES 1 netlist of the whole block, with every
+register starting unknown, and a bound checker
+(``pnr/gate_sim/bcpr_gate_checker.sv``) requires every control output to be
+known from the second clock of reset on.

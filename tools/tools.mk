@@ -44,11 +44,17 @@ synth-parts:
 	    UNIT_BOXES="$(SYNTH_BOXES_$(part))" UNIT_DIR=$(BUILD)/synth/$(part) > /dev/null \
 	    || { echo "synthesis of $(part) FAILED, see $(BUILD)/synth/$(part)/synth.log"; exit 1; };)
 
-# The link and timing of the parts already in $(BUILD)/synth
+# The link and timing of the parts already in $(BUILD)/synth. The run is
+# held to SYNTH_LINK_GB of memory, so that on a shared machine it stops by
+# itself rather than through the kernel's out-of-memory killer.
+SYNTH_LINK_GB ?= 12
 synth-link:
 	@rm -rf $(BUILD)/synth/block
 	@mkdir -p $(BUILD)/synth/block
-	$(SYNTH_TOOL) tools/sta_block.tcl $(CURDIR) $(ASAP7_DIR) $(BUILD)/synth bcpr_top "$(SYNTH_PARTS)" \
+	@echo "timing of the linked block, log in $(BUILD)/synth/block/timing.log"
+	@ulimit -v $$(( $(SYNTH_LINK_GB) * 1048576 )); \
+	  /usr/bin/time -f "link and timing: %e s, peak %M KB" \
+	  $(SYNTH_TOOL) tools/sta_block.tcl $(CURDIR) $(ASAP7_DIR) $(BUILD)/synth bcpr_top "$(SYNTH_PARTS)" \
 	  > $(BUILD)/synth/block/timing.log 2>&1 || { tail -20 $(BUILD)/synth/block/timing.log; exit 1; }
 	@grep -q "^block timing finished" $(BUILD)/synth/block/timing.log
 	@cat $(BUILD)/synth/summary.txt

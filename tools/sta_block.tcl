@@ -52,6 +52,27 @@ proc part_slack {part} {
   return $slack
 }
 
+# UNIT FIGURES
+# Written ahead of the link, so that they stand even where the link fails.
+set summary [open $parts_dir/summary.txt w]
+puts $summary "Each unit by its own runs, LANES 4, slow corner, 2.25 ns"
+puts $summary [format "%-22s %10s %10s %10s %7s %12s" unit slack_ps cells registers macros multipliers]
+foreach {part count} $places($top) {
+  if {[info exists seen($part)]} {
+    continue
+  }
+  set seen($part) 1
+  puts $summary [format "%-22s %10s %10d %10d %7d %12d" $part [part_slack $part] \
+    [part_total $part cells] [part_total $part registers] [part_total $part macros] \
+    [part_total $part multipliers]]
+}
+puts $summary [format "%-22s %10s %10d %10d %7d %12d" "block (sum)" "" \
+  [part_total $top cells] [part_total $top registers] [part_total $top macros] \
+  [part_total $top multipliers]]
+puts $summary "Multipliers are the products of two signals that synthesis keeps as words;"
+puts $summary "products written out as rows of partial products are built as adders and not counted."
+close $summary
+
 # LINK
 set netlists {}
 foreach part $parts {
@@ -92,20 +113,9 @@ foreach line [read_lines $out/crossings.txt] {
 }
 
 set block_slack [worst_slack -max]
-set summary [open $parts_dir/summary.txt w]
-puts $summary [format "%-22s %10s %10s %10s %7s %12s" unit slack_ps cells registers macros multipliers]
-foreach {part count} $places($top) {
-  if {[info exists seen($part)]} {
-    continue
-  }
-  set seen($part) 1
-  puts $summary [format "%-22s %10s %10d %10d %7d %12d" $part [part_slack $part] \
-    [part_total $part cells] [part_total $part registers] [part_total $part macros] \
-    [part_total $part multipliers]]
-}
-puts $summary [format "%-22s %10.1f %10d %10d %7d %12d" "block (linked)" $block_slack \
-  [part_total $top cells] [part_total $top registers] [part_total $top macros] \
-  [part_total $top multipliers]]
+set summary [open $parts_dir/summary.txt a]
+puts $summary "Linked block, slow corner, 2.25 ns"
+puts $summary "block worst setup slack ps [format %.1f $block_slack]"
 puts $summary "block total negative slack ps [format %.1f [total_negative_slack -max]]"
 puts $summary "worst endpoints of the linked block:"
 set shown 0

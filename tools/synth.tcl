@@ -131,7 +131,7 @@ if {[llength $boxes] > 0} {
   set places [open $out/boxes.txt w]
   foreach box $boxes {
     regsub -all "(\\n\\s*$box) #\\($parameter\(, $parameter\)*\\) " $netlist {\1 } netlist
-    puts $places "$box [regexp -all "\\n\\s*$box \[^ \]+ \\(" $netlist]"
+    puts $places "$box [regexp -all "\\n\\s*$box \[^ \]+ +\\(" $netlist]"
   }
   close $places
   set netlist_file [open $out/$top.v w]

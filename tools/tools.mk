@@ -55,8 +55,12 @@ synth-link:
 	@ulimit -v $$(( $(SYNTH_LINK_GB) * 1048576 )); \
 	  /usr/bin/time -f "link and timing: %e s, peak %M KB" \
 	  $(SYNTH_TOOL) tools/sta_block.tcl $(CURDIR) $(ASAP7_DIR) $(BUILD)/synth bcpr_top "$(SYNTH_PARTS)" \
-	  > $(BUILD)/synth/block/timing.log 2>&1 || { tail -20 $(BUILD)/synth/block/timing.log; exit 1; }
-	@grep -q "^block timing finished" $(BUILD)/synth/block/timing.log
+	  > $(BUILD)/synth/block/timing.log 2>&1; \
+	  if ! grep -q "^block timing finished" $(BUILD)/synth/block/timing.log; then \
+	    { echo "Linked block: NOT TIMED, the link failed within $(SYNTH_LINK_GB) GB"; \
+	      grep -E "^ERROR|^link and timing|signal" $(BUILD)/synth/block/timing.log; } >> $(BUILD)/synth/summary.txt; \
+	    cat $(BUILD)/synth/summary.txt; exit 1; \
+	  fi
 	@cat $(BUILD)/synth/summary.txt
 
 synth-top:

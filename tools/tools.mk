@@ -117,7 +117,8 @@ pnr-layout:
 	@$(MAKE) -C $(PNR_DIR)/flow -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
 	  PNR_UNIT=$(PNR_UNIT) PNR_NETLIST=$(abspath $(PNR_DIR)/synth/$(PNR_UNIT).v) PNR_REPO=$(CURDIR) \
 	  OPENROAD_EXE=$$(command -v $(PNR_TOOL)) NUM_CORES=$(PNR_CORES) WORK_HOME=. \
-	  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr/align_ports.tcl finish \
+	  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr/align_ports.tcl \
+	  POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/pnr/post_route.tcl finish \
 	  > $(PNR_DIR)/flow/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow/flow.log; exit 1; }
 
 pnr-check:

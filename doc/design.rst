@@ -322,3 +322,159 @@ test runs on the synthesized LANES 1 netlist of the whole block, with every
 register starting unknown, and a bound checker
 (``pnr/gate_sim/bcpr_gate_checker.sv``) requires every control output to be
 known from the second clock of reset on.
+
+Results
+~~~~~~~
+
+The LANES 4 figures below are those of ``make synth``, each unit from its
+own runs at the slow corner. bcpr_wiener adds up the run of the unit without
+its D table and tap blocks, the D table and 32 tap blocks. Slack is that of
+the synthesis reports, on wires estimated by fan-out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (LANES 4)
+     - Worst setup slack (ps)
+     - Cells
+     - Registers
+     - Macros
+     - Multipliers
+   * - bcpr_seg_buf
+     - +307.3
+     - 9,142
+     - 2,042
+     - 30
+     - 0
+   * - bcpr_int_fft
+     - +98.0
+     - 278,728
+     - 44,699
+     - 22
+     - 336
+   * - bcpr_fd_mimo
+     - +68.4
+     - 219,826
+     - 33,934
+     - 98
+     - 642
+   * - bcpr_theta
+     - -6.6
+     - 452,701
+     - 72,009
+     - 24
+     - 388
+   * - bcpr_pilot
+     - +597.5
+     - 65,640
+     - 18,286
+     - 7
+     - 0
+   * - bcpr_wiener
+     - +38.0
+     - 4,149,000
+     - 632,251
+     - 7
+     - 32
+   * - bcpr_out
+     - +382.0
+     - 33,699
+     - 9,342
+     - 7
+     - 0
+   * - bcpr_regs
+     - +220.8
+     - 3,514
+     - 791
+     - 4
+     - 0
+   * - block
+     -
+     - 5,212,250
+     - 813,354
+     - 199
+     - 1,398
+
+The linked block of 5.2 million cells (522 MB of netlists) has not been
+timed, so the paths between units and between the parts of bcpr_wiener are
+not yet known. Its reading ran out of memory at 7.6 GB under an 8 GB limit,
+and was stopped twice more at about 9 GB, still reading, when the shared
+machine ran short of memory. The D table alone is 1.88 million of the cells.
+
+The LANES 1 units are laid out by ``make pnr PNR_UNIT=...`` (``make pnr-all``
+runs them all). Cells are those of synthesis, and the slacks are on
+extracted wires after routing. Every unit below has no router DRC or antenna
+violation and no unrouted net, and its routed netlist is proved equal to its
+RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (LANES 1)
+     - Cells
+     - Setup slack WC / BC (ps)
+     - Hold slack WC / BC (ps)
+     - Layout time (s)
+     - Sign-off
+   * - bcpr_regs
+     - 2,729
+     - +227.0 / +684.9
+     - +50.2 / +8.9
+     - 63
+     - pass
+   * - bcpr_seg_buf
+     - 2,712
+     - +1.8 / +51.1
+     - -241.1 / -277.1
+     - 666
+     - fails hold
+   * - bcpr_out
+     - 8,549
+     - +226.4 / +656.9
+     - +54.8 / +10.5
+     - 233
+     - pass
+   * - bcpr_pilot
+     - 44,809
+     - +244.1 / +693.2
+     - +51.4 / +11.9
+     - 1,065
+     - pass
+   * - bcpr_fd_mimo
+     - 64,289
+     - +254.9 / +573.5
+     - +28.9 / +5.6
+     - 1,241
+     - pass
+   * - bcpr_int_fft
+     - 109,499
+     - +354.0 / +727.0
+     - +58.3 / +13.0
+     - 1,082
+     - pass
+   * - bcpr_theta
+     - 170,924
+     -
+     -
+     -
+     - not run to the end
+   * - bcpr_wiener
+     - 593,510
+     -
+     -
+     -
+     - not run
+
+The hold misses of bcpr_seg_buf are both on one path, from
+``s_axis_tuser[0]`` (the segment start bit) through the unit to
+``s_axis_tready``. Both ends are timed against the virtual clock, whose one
+latency spans the trees of both corners (216 to 548 ps), so a path from port
+to port needs more delay for hold than it can have for setup. Ready must not
+depend on the beat's own inputs for this to close.
+
+The one top-level test on the synthesized LANES 1 netlist (``make pnr-gates``,
+smoke_lanes1) passes all 32,568 checks of the testbench, with both windows and
+a latency of 4,932 to 4,941 cycles. It still fails, because ``m_axis_tlast``
+is unknown for 195,087 cycles after reset. TLAST is a bit of the output skid
+buffer's data register, which has no reset, so it stays unknown until the
+first beat leaves.

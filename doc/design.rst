@@ -405,7 +405,8 @@ The LANES 1 units are laid out by ``make pnr PNR_UNIT=...`` (``make pnr-all``
 runs them all). Cells are those of synthesis, and the slacks are on
 extracted wires after routing. Every unit below has no router DRC or antenna
 violation and no unrouted net, and its routed netlist is proved equal to its
-RTL.
+RTL. bcpr_seg_buf and bcpr_fd_mimo were laid out with the repair after
+detailed route, the others before it was added to the flow.
 
 .. list-table::
    :header-rows: 1

@@ -23,16 +23,19 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
+# The low utilization leaves room on the small units for the 166 um tall
+# 2048x39 macros.
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.60
 export CORE_MARGIN = 2
 
-# Hold is repaired with some margin, because the fast corner is timed with
-# the same wires as the slow one.
+# Hold is repaired to 20 ps before routing, because the routed wires move it
+# by about that much.
 export HOLD_SLACK_MARGIN ?= 20
 export SETUP_SLACK_MARGIN ?= 0
 
 export NUM_CORES ?= 4
 
+# HOOKS
 export POST_CTS_TCL = $(PNR_REPO)/pnr/post_cts.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_REPO)/pnr/signoff.tcl

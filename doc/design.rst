@@ -404,9 +404,10 @@ machine ran short of memory. The D table alone is 1.88 million of the cells.
 The LANES 1 units are laid out by ``make pnr PNR_UNIT=...`` (``make pnr-all``
 runs them all). Cells are those of synthesis, and the slacks are on
 extracted wires after routing. Every unit below has no router DRC or antenna
-violation and no unrouted net, and its routed netlist is proved equal to its
-RTL. bcpr_seg_buf and bcpr_fd_mimo were laid out with the repair after
-detailed route, the others before it was added to the flow.
+violation and no unrouted net. The routed netlists of all but bcpr_theta are
+proved equal to their RTL, and the proof of bcpr_theta had not ended after
+ten minutes. bcpr_seg_buf, bcpr_fd_mimo and bcpr_theta were laid out with the repair
+after detailed route, the others before it was added to the flow.
 
 .. list-table::
    :header-rows: 1
@@ -455,10 +456,10 @@ detailed route, the others before it was added to the flow.
      - pass
    * - bcpr_theta
      - 170,924
-     -
-     -
-     -
-     - not run to the end
+     - +390.4 / +722.4
+     - +47.2 / +8.2
+     - 434
+     - pass
    * - bcpr_wiener
      - 593,510
      -

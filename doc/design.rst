@@ -405,8 +405,8 @@ The LANES 1 units are laid out by ``make pnr PNR_UNIT=...`` (``make pnr-all``
 runs them all). Cells are those of synthesis, and the slacks are on
 extracted wires after routing. Every unit below has no router DRC or antenna
 violation and no unrouted net. The routed netlists of all but bcpr_theta are
-proved equal to their RTL, and the proof of bcpr_theta had not ended after
-ten minutes. bcpr_seg_buf, bcpr_fd_mimo and bcpr_theta were laid out with the repair
+proved equal to their RTL. The proof of bcpr_theta was stopped unfinished after
+17 minutes, so it counts as a failure. bcpr_seg_buf, bcpr_fd_mimo and bcpr_theta were laid out with the repair
 after detailed route, the others before it was added to the flow.
 
 .. list-table::

@@ -5,7 +5,7 @@ SYNTH_TOOL := gatesyn
 ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
 BUILD ?= build
 
-.PHONY: elab synth synth-top synth-unit
+.PHONY: elab synth synth-parts synth-link synth-top synth-unit
 
 # ELABORATION CHECK
 # Both builds are read whole; latches, combinational loops, undriven and
@@ -22,22 +22,51 @@ elab:
 
 # FULL-SIZE SYNTHESIS
 # The LANES 4 build, every array over 4,096 bits on macros, unit by unit from
-# one script and one SDC. The whole block in one run needs more memory than
-# the 24 GB machine has (synth-top).
+# one script and one SDC. A unit that does not fit in memory is split along
+# its own submodules, which are synthesized apart and stay black boxes in the
+# unit's run. The top is synthesized with the units as black boxes, and the
+# netlists are then linked and timed as one block at the slow corner.
 SYNTH_UNITS := bcpr_seg_buf bcpr_int_fft bcpr_fd_mimo bcpr_theta bcpr_pilot bcpr_wiener bcpr_out bcpr_regs
-synth:
+SYNTH_APART := bcpr_wiener_dtable bcpr_wiener_mac
+SYNTH_BOXES_bcpr_wiener := bcpr_wiener_dtable bcpr_wiener_mac
+SYNTH_BOXES_bcpr_top := $(SYNTH_UNITS)
+SYNTH_PARAMS_bcpr_wiener_mac :=
+SYNTH_PARTS := $(SYNTH_APART) $(SYNTH_UNITS) bcpr_top
+synth_params = $(if $(filter undefined,$(origin SYNTH_PARAMS_$(1))),LANES=4,$(SYNTH_PARAMS_$(1)))
+
+synth: synth-parts synth-link
+
+synth-parts:
 	@mkdir -p $(BUILD)/synth
-	@set -e; for unit in $(SYNTH_UNITS); do \
-	  $(MAKE) -s synth-unit UNIT=$$unit UNIT_PARAMS=LANES=4 UNIT_DIR=$(BUILD)/synth/$$unit > /dev/null \
-	    || { echo "synthesis of $$unit FAILED, see $(BUILD)/synth/$$unit/synth.log"; exit 1; }; \
-	done
-	@for unit in $(SYNTH_UNITS); do paste -s -d ' ' $(BUILD)/synth/$$unit/summary.txt; done \
-	  | tee $(BUILD)/synth/summary.txt
+	@set -e; $(foreach part,$(SYNTH_PARTS), \
+	  echo "synthesis of $(part)"; \
+	  $(MAKE) -s synth-unit UNIT=$(part) UNIT_PARAMS="$(call synth_params,$(part))" \
+	    UNIT_BOXES="$(SYNTH_BOXES_$(part))" UNIT_DIR=$(BUILD)/synth/$(part) > /dev/null \
+	    || { echo "synthesis of $(part) FAILED, see $(BUILD)/synth/$(part)/synth.log"; exit 1; };)
+
+# The link and timing of the parts already in $(BUILD)/synth. The run is
+# held to SYNTH_LINK_GB of memory, so that on a shared machine it stops by
+# itself rather than through the kernel's out-of-memory killer.
+SYNTH_LINK_GB ?= 12
+synth-link:
+	@rm -rf $(BUILD)/synth/block
+	@mkdir -p $(BUILD)/synth/block
+	@echo "timing of the linked block, log in $(BUILD)/synth/block/timing.log"
+	@ulimit -v $$(( $(SYNTH_LINK_GB) * 1048576 )); \
+	  /usr/bin/time -f "link and timing: %e s, peak %M KB" \
+	  $(SYNTH_TOOL) tools/sta_block.tcl $(CURDIR) $(ASAP7_DIR) $(BUILD)/synth bcpr_top "$(SYNTH_PARTS)" \
+	  > $(BUILD)/synth/block/timing.log 2>&1; \
+	  if ! grep -q "^block timing finished" $(BUILD)/synth/block/timing.log; then \
+	    { echo "Linked block: NOT TIMED, the link failed within $(SYNTH_LINK_GB) GB"; \
+	      grep -E "^ERROR|^link and timing|signal" $(BUILD)/synth/block/timing.log; } >> $(BUILD)/synth/summary.txt; \
+	    cat $(BUILD)/synth/summary.txt; exit 1; \
+	  fi
+	@cat $(BUILD)/synth/summary.txt
 
 synth-top:
 	@rm -rf $(BUILD)/synth_top
 	@mkdir -p $(BUILD)/synth_top
-	$(SYNTH_TOOL) tools/synth.tcl $(CURDIR) $(ASAP7_DIR) $(BUILD)/synth_top bcpr_top 2 LANES=4 \
+	$(SYNTH_TOOL) tools/synth.tcl $(CURDIR) $(ASAP7_DIR) $(BUILD)/synth_top bcpr_top 2 LANES=4 "" \
 	  > $(BUILD)/synth_top/synth.log 2>&1 || { tail -20 $(BUILD)/synth_top/synth.log; exit 1; }
 	@grep -q "^synthesis finished" $(BUILD)/synth_top/synth.log
 	@cat $(BUILD)/synth_top/summary.txt
@@ -48,12 +77,14 @@ synth-top:
 UNIT ?= bcpr_theta
 UNIT_PARAMS ?= LANES=4
 UNIT_EFFORT ?= 2
+UNIT_BOXES ?=
+UNIT_STAGES ?= 0
 UNIT_DIR ?= $(BUILD)/synth_unit/$(UNIT)
 synth-unit:
 	@rm -rf $(UNIT_DIR)
 	@mkdir -p $(UNIT_DIR)
 	$(SYNTH_TOOL) tools/synth.tcl $(CURDIR) $(ASAP7_DIR) $(UNIT_DIR) $(UNIT) $(UNIT_EFFORT) \
-	  $(UNIT_PARAMS) > $(UNIT_DIR)/synth.log 2>&1 || { tail -20 $(UNIT_DIR)/synth.log; exit 1; }
+	  "$(UNIT_PARAMS)" "$(UNIT_BOXES)" "$(UNIT_STAGES)" > $(UNIT_DIR)/synth.log 2>&1 || { tail -20 $(UNIT_DIR)/synth.log; exit 1; }
 	@grep -q "^synthesis finished" $(UNIT_DIR)/synth.log
 	@grep "^Endpoint .*, from " $(UNIT_DIR)/synth.log > $(UNIT_DIR)/endpoints.txt || true
 	@cat $(UNIT_DIR)/summary.txt
@@ -62,3 +93,59 @@ synth-unit:
 tools-check:
 	@command -v poppy >/dev/null 2>&1 || { echo "missing: poppy (simulator)"; exit 1; }
 	@command -v gatesyn >/dev/null 2>&1 || { echo "missing: gatesyn (synthesis)"; exit 1; }
+
+# PLACE AND ROUTE OF THE LANES 1 BUILD
+# One unit at a time (PNR_UNIT), synthesized by the script above and laid out
+# by the stock flow with laypnr as its OpenROAD. make pnr-all runs every unit.
+PNR_TOOL := laypnr
+PNR_UNIT ?= bcpr_regs
+PNR_UNITS := bcpr_regs bcpr_seg_buf bcpr_out bcpr_pilot bcpr_fd_mimo bcpr_int_fft bcpr_theta bcpr_wiener
+PNR_DIR = $(BUILD)/pnr/$(PNR_UNIT)
+PNR_CORES ?= 4
+.PHONY: pnr pnr-all pnr-synth pnr-layout pnr-check pnr-eq pnr-gates
+
+pnr: pnr-synth pnr-layout pnr-check pnr-eq
+
+pnr-synth:
+	@$(MAKE) -s synth-unit UNIT=$(PNR_UNIT) UNIT_PARAMS=LANES=1 UNIT_STAGES=1 UNIT_DIR=$(PNR_DIR)/synth > /dev/null \
+	  || { echo "synthesis of $(PNR_UNIT) FAILED, see $(PNR_DIR)/synth/synth.log"; exit 1; }
+
+pnr-layout:
+	@rm -rf $(PNR_DIR)/flow
+	@mkdir -p $(PNR_DIR)/flow
+	@echo "layout of $(PNR_UNIT), log in $(PNR_DIR)/flow/flow.log"
+	@$(MAKE) -C $(PNR_DIR)/flow -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+	  PNR_UNIT=$(PNR_UNIT) PNR_NETLIST=$(abspath $(PNR_DIR)/synth/$(PNR_UNIT).v) PNR_REPO=$(CURDIR) \
+	  OPENROAD_EXE=$$(command -v $(PNR_TOOL)) NUM_CORES=$(PNR_CORES) WORK_HOME=. \
+	  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr/align_ports.tcl \
+	  POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/pnr/post_route.tcl finish \
+	  > $(PNR_DIR)/flow/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow/flow.log; exit 1; }
+
+pnr-check:
+	@$(PYTHON) pnr/check_layout.py $(PNR_DIR)/flow $(PNR_UNIT) > $(PNR_DIR)/signoff.txt; \
+	  status=$$?; cat $(PNR_DIR)/signoff.txt; exit $$status
+
+# The routed netlist against the RTL
+pnr-eq:
+	@tools/pnr/equivalence.sh $(CURDIR) $(ASAP7_DIR) $(PNR_UNIT) $(PNR_DIR)/synth \
+	  $(PNR_DIR)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v $(PNR_DIR)/equivalence
+
+# Every unit in turn; a unit that fails does not stop the others
+pnr-all:
+	@mkdir -p $(BUILD)/pnr
+	@rm -f $(BUILD)/pnr/summary.txt
+	@status=0; for unit in $(PNR_UNITS); do \
+	  start=$$(date +%s); \
+	  if $(MAKE) -s pnr PNR_UNIT=$$unit; then result=pass; else result=FAILED; status=1; fi; \
+	  echo "$$unit $$result $$(( $$(date +%s) - start )) s" >> $(BUILD)/pnr/summary.txt; \
+	done; cat $(BUILD)/pnr/summary.txt; exit $$status
+
+# One top-level test on the synthesized LANES 1 block, from X
+PNR_GATE_TEST ?= smoke_lanes1
+pnr-gates:
+	@for unit in $(SYNTH_UNITS); do \
+	  test -f $(BUILD)/pnr/$$unit/synth/$$unit.v || $(MAKE) -s pnr-synth PNR_UNIT=$$unit || exit 1; \
+	done
+	@$(MAKE) -s synth-unit UNIT=bcpr_top UNIT_PARAMS=LANES=1 UNIT_BOXES="$(SYNTH_UNITS)" \
+	  UNIT_DIR=$(BUILD)/pnr/bcpr_top/synth > /dev/null
+	@tools/pnr/gate_sim.sh $(CURDIR) $(ASAP7_DIR) $(BUILD)/pnr $(PNR_GATE_TEST) $(BUILD)/pnr/gate_sim

@@ -1,0 +1,138 @@
+# Timing of the linked block netlist at the slow corner
+# Arguments: repository folder, ASAP7 platform folder, folder of the part
+# runs, top module, then the parts, each a folder of that name below the
+# part folder with the netlist, summary.txt and, where the part holds black
+# boxes, boxes.txt
+set repo [lindex $argv 0]
+set platform [lindex $argv 1]
+set parts_dir [lindex $argv 2]
+set top [lindex $argv 3]
+set parts [lindex $argv 4]
+source [file dirname [info script]]/libraries.tcl
+
+proc read_lines {path} {
+  set channel [open $path]
+  set lines [split [string trim [read $channel]] "\n"]
+  close $channel
+  return $lines
+}
+
+# PART FIGURES
+foreach part $parts {
+  foreach line [read_lines $parts_dir/$part/summary.txt] {
+    set figure($part,[lindex $line 0]) [lrange $line 1 end]
+  }
+  set places($part) {}
+  if {[file exists $parts_dir/$part/boxes.txt]} {
+    foreach line [read_lines $parts_dir/$part/boxes.txt] {
+      lappend places($part) [lindex $line 0] [lindex $line 1]
+    }
+  }
+}
+
+# Totals of a part with every box below it, and its worst slack over them
+proc part_total {part name} {
+  global figure places
+  set total $figure($part,$name)
+  foreach {box count} $places($part) {
+    set total [expr {$total + $count * [part_total $box $name]}]
+  }
+  return $total
+}
+
+proc part_slack {part} {
+  global figure places
+  set slack $figure($part,worst_setup_slack_ps)
+  foreach {box count} $places($part) {
+    set box_slack [part_slack $box]
+    if {$slack eq "none" || ($box_slack ne "none" && $box_slack < $slack)} {
+      set slack $box_slack
+    }
+  }
+  return $slack
+}
+
+# UNIT FIGURES
+# Written ahead of the link, so that they stand even where the link fails.
+set summary [open $parts_dir/summary.txt w]
+puts $summary "Each unit by its own runs, LANES 4, slow corner, 2.25 ns"
+puts $summary [format "%-22s %10s %10s %10s %7s %12s" unit slack_ps cells registers macros multipliers]
+foreach {part count} $places($top) {
+  if {[info exists seen($part)]} {
+    continue
+  }
+  set seen($part) 1
+  puts $summary [format "%-22s %10s %10d %10d %7d %12d" $part [part_slack $part] \
+    [part_total $part cells] [part_total $part registers] [part_total $part macros] \
+    [part_total $part multipliers]]
+}
+puts $summary [format "%-22s %10s %10d %10d %7d %12d" "block (sum)" "" \
+  [part_total $top cells] [part_total $top registers] [part_total $top macros] \
+  [part_total $top multipliers]]
+puts $summary "Multipliers are the products of two signals that synthesis keeps as words;"
+puts $summary "products written out as rows of partial products are built as adders and not counted."
+close $summary
+
+# LINK
+set netlists {}
+foreach part $parts {
+  lappend netlists $parts_dir/$part/$part.v
+}
+read_rtl -top $top $netlists
+link_design -as_written $top
+
+# CONSTRAINTS
+read_sdc $repo/syn/bcpr.sdc
+read_sdc $repo/syn/bcpr_synth.sdc
+
+# REPORTS
+set out $parts_dir/block
+file mkdir $out
+report_checks -path_count 2000 -format end > $out/endpoints.txt
+report_checks -path_count 10 > $out/paths.txt
+report_wns -max
+report_tns -max
+
+# PATHS BETWEEN UNITS
+# The top holds no logic, so a path between units is a path through one of
+# the top's own wires.
+set top_wires {}
+foreach line [read_lines $parts_dir/$top/$top.v] {
+  if {[regexp {^\s*wire\s+(?:\[[^]]*\]\s*)?(\S+);} $line match wire]} {
+    lappend top_wires $wire
+  }
+}
+set crossing_nets [get_nets -quiet $top_wires]
+report_checks -through $crossing_nets -path_count 2000 -format end > $out/crossings.txt
+report_checks -through $crossing_nets -path_count 5 > $out/crossing_paths.txt
+set crossings {}
+foreach line [read_lines $out/crossings.txt] {
+  if {[regexp {^Endpoint (\S+), slack (\S+), from (\S+)} $line match endpoint slack startpoint]} {
+    lappend crossings [list $slack $startpoint $endpoint]
+  }
+}
+
+set block_slack [worst_slack -max]
+set summary [open $parts_dir/summary.txt a]
+puts $summary "Linked block, slow corner, 2.25 ns"
+puts $summary "block worst setup slack ps [format %.1f $block_slack]"
+puts $summary "block total negative slack ps [format %.1f [total_negative_slack -max]]"
+puts $summary "worst endpoints of the linked block:"
+set shown 0
+foreach line [read_lines $out/endpoints.txt] {
+  if {[string match "Endpoint *" $line] && $shown < 10} {
+    puts $summary "  $line"
+    incr shown
+  }
+}
+puts $summary "wires between units [llength $crossing_nets] of [llength $top_wires] found in the link"
+if {[llength $crossings] > 0} {
+  puts $summary "worst paths between units:"
+  foreach crossing [lrange [lsort -real -index 0 $crossings] 0 9] {
+    puts $summary "  slack [lindex $crossing 0] from [lindex $crossing 1] to [lindex $crossing 2]"
+  }
+} else {
+  puts $summary "no timed path between units"
+}
+close $summary
+puts "block timing finished"

@@ -125,8 +125,6 @@ module bcpr_out #(
   reg     [LANE_SEL_W-1:0] source;
 
   always @* begin
-    aligned_data  = {BEAT_W{1'b0}};
-    aligned_pilot = {LANES{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       source = source_lane_reg[lane*LANE_SEL_W+:LANE_SEL_W];
       if (from_held_reg[lane]) begin

@@ -18,6 +18,7 @@ module bcpr_tb_apb_master (
 
   int accesses;
   int max_waits;
+  int access_id;  // an access whose id is no longer current was abandoned
 
   initial begin
     psel = 1'b0;
@@ -29,6 +30,7 @@ module bcpr_tb_apb_master (
     pprot = '0;
     accesses = 0;
     max_waits = 0;
+    access_id = 0;
   end
 
   // ONE TRANSFER
@@ -38,6 +40,9 @@ module bcpr_tb_apb_master (
                          input logic [31:0] wdata, input logic [3:0] strb,
                          output logic [31:0] rdata, output bit err);
     int waits;
+    int id;
+    access_id++;
+    id = access_id;
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
@@ -46,6 +51,7 @@ module bcpr_tb_apb_master (
     pstrb <= write ? strb : 4'h0;
     pprot <= 3'($urandom);
     @(posedge clk);
+    if (id != access_id) return;
     penable <= 1'b1;
     waits = 0;
 
@@ -54,10 +60,12 @@ module bcpr_tb_apb_master (
     forever begin
       bit done;
       @(negedge clk);
+      if (id != access_id) return;
       done  = (pready === 1'b1);
       rdata = prdata;
       err   = (pslverr === 1'b1);
       @(posedge clk);
+      if (id != access_id) return;
       if (done) break;
       waits++;
     end
@@ -74,7 +82,10 @@ module bcpr_tb_apb_master (
   endtask
 
   // Ends an access that a reset interrupted, in the time step of the release
+  // A simulator that keeps the interrupted access running after disable fork
+  // sees its id retired here and returns without driving the bus.
   task automatic abandon();
+    access_id++;
     psel <= 1'b0;
     penable <= 1'b0;
     accesses++;

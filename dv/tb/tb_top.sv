@@ -303,7 +303,8 @@ module tb_top;
     repeat (cycles) @(posedge clk);
     check(!done, $sformatf(
           "scenario line %0d: APB access to %05h completed in reset", line_number, addr));
-    disable fork;
+    // The interrupted access is retired by its id rather than by disable
+    // fork, which Verilator applies to more than the forked access.
     u_apb.abandon();
     rst_n <= 1'b1;
   endtask

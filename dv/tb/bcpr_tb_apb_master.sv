@@ -18,7 +18,6 @@ module bcpr_tb_apb_master (
 
   int accesses;
   int max_waits;
-  int access_id;  // an access whose id is no longer current was abandoned
 
   initial begin
     psel = 1'b0;
@@ -30,7 +29,6 @@ module bcpr_tb_apb_master (
     pprot = '0;
     accesses = 0;
     max_waits = 0;
-    access_id = 0;
   end
 
   // ONE TRANSFER
@@ -40,9 +38,6 @@ module bcpr_tb_apb_master (
                          input logic [31:0] wdata, input logic [3:0] strb,
                          output logic [31:0] rdata, output bit err);
     int waits;
-    int id;
-    access_id++;
-    id = access_id;
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
@@ -51,7 +46,6 @@ module bcpr_tb_apb_master (
     pstrb <= write ? strb : 4'h0;
     pprot <= 3'($urandom);
     @(posedge clk);
-    if (id != access_id) return;
     penable <= 1'b1;
     waits = 0;
 
@@ -60,12 +54,10 @@ module bcpr_tb_apb_master (
     forever begin
       bit done;
       @(negedge clk);
-      if (id != access_id) return;
       done  = (pready === 1'b1);
       rdata = prdata;
       err   = (pslverr === 1'b1);
       @(posedge clk);
-      if (id != access_id) return;
       if (done) break;
       waits++;
     end
@@ -81,11 +73,33 @@ module bcpr_tb_apb_master (
     @(posedge clk);
   endtask
 
+  // A TRANSFER THAT A RESET INTERRUPTS
+  // The setup phase, then the access phase for AFTER - 1 more cycles. It
+  // returns with the bus still driven, and done set if the slave completed
+  // the transfer meanwhile. No process is left running, so the caller can
+  // assert reset and abandon the transfer.
+  task automatic start_held(input bit write, input logic [`BCPR_APB_ADDR_W-1:0] addr,
+                            input logic [31:0] wdata, input int after, output bit done);
+    done = 1'b0;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= addr;
+    pwdata <= write ? wdata : 32'($urandom);
+    pstrb <= write ? 4'hf : 4'h0;
+    pprot <= 3'($urandom);
+    for (int cycle = 0; cycle < after; cycle++) begin
+      if (cycle > 0) begin
+        @(negedge clk);
+        if (pready === 1'b1) done = 1'b1;
+      end
+      @(posedge clk);
+      penable <= 1'b1;
+    end
+  endtask
+
   // Ends an access that a reset interrupted, in the time step of the release
-  // A simulator that keeps the interrupted access running after disable fork
-  // sees its id retired here and returns without driving the bus.
   task automatic abandon();
-    access_id++;
     psel <= 1'b0;
     penable <= 1'b0;
     accesses++;

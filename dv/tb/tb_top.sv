@@ -284,27 +284,20 @@ module tb_top;
   task automatic apb_reset(input bit write, input logic [31:0] addr, input logic [31:0] data,
                            input int after, input int cycles, input int line_number);
     bit done;
-    bit err;
-    logic [31:0] value;
-    done = 1'b0;
-    fork
-      begin
-        u_apb.access(write, addr[`BCPR_APB_ADDR_W-1:0], data, 4'hf, value, err);
-        done = 1'b1;
-      end
-    join_none
-    repeat (after) @(posedge clk);
+    u_apb.start_held(write, addr[`BCPR_APB_ADDR_W-1:0], data, after, done);
     check(!done, $sformatf(
           "scenario line %0d: APB access to %05h ended before the reset", line_number, addr));
     $display("[%0t] scenario line %0d: reset for %0d cycles during an APB access to %05h", $time,
              line_number, cycles, addr);
     u_source.flush();
     rst_n <= 1'b0;
-    repeat (cycles) @(posedge clk);
+    repeat (cycles) begin
+      @(negedge clk);
+      if (s_apb_pready === 1'b1) done = 1'b1;
+      @(posedge clk);
+    end
     check(!done, $sformatf(
           "scenario line %0d: APB access to %05h completed in reset", line_number, addr));
-    // The interrupted access is retired by its id rather than by disable
-    // fork, which Verilator applies to more than the forked access.
     u_apb.abandon();
     rst_n <= 1'b1;
   endtask

@@ -418,6 +418,7 @@ def main():
     parser.add_argument("--plusargs", default="", help="extra testbench settings for every test")
     parser.add_argument("--known", default="dv/tests/known_issues.txt",
                         help="tests whose failure is a listed known issue")
+    parser.add_argument("--skip", help="file of tests left out of this run, each with its reason")
     args = parser.parse_args()
     if args.jobs is None:
         args.jobs = default_jobs(args)
@@ -428,6 +429,15 @@ def main():
         tests = [test for test in tests if test.name in names]
         if not tests:
             sys.exit(f"no test named {args.test}")
+    if args.skip:
+        # A skipped test is printed with its reason, never dropped silently.
+        if not os.path.exists(os.path.join(ROOT, args.skip)):
+            sys.exit(f"missing file: {args.skip}")
+        skipped = read_known(os.path.join(ROOT, args.skip))
+        for test in tests:
+            if test.name in skipped:
+                print(f"SKIP {test.name} seed {test.seed}: {skipped[test.name]}", flush=True)
+        tests = [test for test in tests if test.name not in skipped]
     for test in tests:
         test.plusargs += args.plusargs.split()
         if args.lanes is not None:

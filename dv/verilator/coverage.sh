@@ -19,6 +19,7 @@ status=0
 # top-level test runs at LANES 1 here and the units whose LANES 4 logic the
 # LANES 1 top does not contain run in their own testbenches below.
 python3 dv/scripts/run_tests.py --verilator --lanes 1 --build "$build/top" ${JOBS:+--jobs "$JOBS"} \
+  --skip dv/verilator/coverage_skip.txt \
   "${selection[@]}" || status=1
 
 # UNIT TESTBENCHES

@@ -59,6 +59,8 @@ def main():
     parser.add_argument("--min-branch", type=float, default=90.0)
     parser.add_argument("--plan", default="doc/testplan.rst")
     parser.add_argument("--missed", help="write the unreached lines and branches here")
+    parser.add_argument("--skip", default="dv/verilator/coverage_skip.txt",
+                        help="tests and cover points left out of the coverage run, with reasons")
     args = parser.parse_args()
 
     points = read_points(args.data)
@@ -109,8 +111,18 @@ def main():
     if not planned:
         print(f"no cover points found in {args.plan}")
         status = 1
+    skipped = {}
+    with open(args.skip) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                name, _, reason = line.partition("|")
+                skipped[name.strip()] = reason.strip()
     for name in planned:
-        if name not in users:
+        if name in skipped and not users.get(name):
+            # Reached only by a test that this run leaves out; printed, never silent.
+            print(f"SKIP {name}: {skipped[name]}")
+        elif name not in users:
             print(f"MISSING {name}: not in the coverage data")
             status = 1
         elif users[name] == 0:

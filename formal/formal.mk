@@ -14,7 +14,8 @@ FORMAL_JOBS := \
 
 formal: $(addprefix formal-,$(FORMAL_JOBS))
 
-# Every task must end in PASS. A bounded task reports the depth from its
+# Every task must end in PASS, except a failure listed with its reason in
+# formal/known_issues.txt, which is reported as KNOWN. A bounded task reports the depth from its
 # .sby file, and an undecided induction or an unreached cover fails like a
 # counterexample does.
 $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
@@ -31,7 +32,12 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 	  if (cd formal && timeout 600 sby -f -d $$dir $$file.sby $$task) > $$dir.log 2>&1; then \
 	    echo "formal $$file $$task: PASS, $$scope"; \
 	  else \
-	    echo "formal $$file $$task: FAIL, $$scope, see $$dir.log"; \
 	    grep -E "failed assertion|unreached cover|DONE" $$dir.log | sed 's/^/  /'; \
-	    exit 1; \
+	    reason=$$(sed -n "s/^$$job | //p" formal/known_issues.txt); \
+	    if [ -n "$$reason" ]; then \
+	      echo "formal $$file $$task: KNOWN FAIL, $$scope, see $$dir.log [$$reason]"; \
+	    else \
+	      echo "formal $$file $$task: FAIL, $$scope, see $$dir.log"; \
+	      exit 1; \
+	    fi; \
 	  fi

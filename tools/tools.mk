@@ -104,7 +104,14 @@ PNR_DIR = $(BUILD)/pnr/$(PNR_UNIT)
 PNR_CORES ?= 4
 .PHONY: pnr pnr-all pnr-synth pnr-layout pnr-check pnr-eq pnr-gates
 
-pnr: pnr-synth pnr-layout pnr-check pnr-eq
+# The equivalence proof runs even where the sign-off check fails, so that
+# a unit with a timing failure still has its netlist proved. Either failure
+# fails the target.
+pnr: pnr-synth pnr-layout
+	@status=0; \
+	  $(MAKE) -s pnr-check PNR_UNIT=$(PNR_UNIT) || status=1; \
+	  $(MAKE) -s pnr-eq PNR_UNIT=$(PNR_UNIT) || status=1; \
+	  exit $$status
 
 pnr-synth:
 	@$(MAKE) -s synth-unit UNIT=$(PNR_UNIT) UNIT_PARAMS=LANES=1 UNIT_STAGES=1 UNIT_DIR=$(PNR_DIR)/synth > /dev/null \

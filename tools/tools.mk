@@ -132,9 +132,10 @@ pnr-check:
 	@$(PYTHON) pnr/check_layout.py $(PNR_DIR)/flow $(PNR_UNIT) > $(PNR_DIR)/signoff.txt; \
 	  status=$$?; cat $(PNR_DIR)/signoff.txt; exit $$status
 
-# The routed netlist against the RTL
+# The routed netlist against the RTL, with a wall-clock budget in seconds
+EQ_BUDGET_S ?= 3600
 pnr-eq:
-	@tools/pnr/equivalence.sh $(CURDIR) $(ASAP7_DIR) $(PNR_UNIT) $(PNR_DIR)/synth \
+	@EQ_BUDGET_S=$(EQ_BUDGET_S) tools/pnr/equivalence.sh $(CURDIR) $(ASAP7_DIR) $(PNR_UNIT) $(PNR_DIR)/synth \
 	  $(PNR_DIR)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v $(PNR_DIR)/equivalence
 
 # Every unit in turn; a unit that fails does not stop the others

@@ -3,6 +3,7 @@
 # Usage: tools/pnr/equivalence.sh REPO PLATFORM UNIT SYNTH_DIR NETLIST WORK_DIR
 # The synthesis folder holds the inner stages that guide the check. Only an
 # equivalent verdict (exit 0) passes; no answer (exit 2) is a failure.
+# EQ_BUDGET_S sets the wall-clock budget of the check in seconds (3600).
 set -euo pipefail
 repo=$1
 platform=$2
@@ -55,7 +56,7 @@ done
   echo "coarse_cells: true"
   echo "clock: ['clk']"
   echo "hints: ['in/stages']"
-  echo "budget_wall_s: 3600"
+  echo "budget_wall_s: ${EQ_BUDGET_S:-3600}"
   echo "report_json: 'report.json'"
 } > "$work/job.yaml"
 

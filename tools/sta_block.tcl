@@ -134,5 +134,41 @@ if {[llength $crossings] > 0} {
 } else {
   puts $summary "no timed path between units"
 }
+
+# FAILING ENDPOINTS BY PART
+# Each failing endpoint is counted under the instances of its start and its
+# end, down to the level where the parts were synthesized apart, so that
+# paths across a part boundary inside one unit show as such.
+proc part_of {pin} {
+  set name [lindex [split $pin /] 0]
+  if {[regexp {^(.*?\.u_mac)\.} $name match prefix] || [regexp {^(.*?\.u_dtable)\.} $name match prefix]} {
+    return [regsub -all {\[[0-9]+\]} $prefix {[]}]
+  }
+  if {[regexp {^(u_[A-Za-z0-9_]+)\.} $name match prefix]} {
+    return $prefix
+  }
+  return top
+}
+report_checks -slack_max 0 -path_count 1000000 -format end > $out/failing.txt
+set failing_total 0
+foreach line [read_lines $out/failing.txt] {
+  if {[regexp {^Endpoint (\S+), slack (\S+), from (\S+)} $line match endpoint slack startpoint]} {
+    set key "[part_of $startpoint] to [part_of $endpoint]"
+    incr failing_total
+    if {![info exists failing($key)]} {
+      set failing($key) 0
+      set failing_worst($key) $slack
+    }
+    incr failing($key)
+    if {$slack < $failing_worst($key)} {
+      set failing_worst($key) $slack
+    }
+  }
+}
+set summary [open $parts_dir/summary.txt a]
+puts $summary "failing endpoints of the linked block: $failing_total"
+foreach key [lsort [array names failing]] {
+  puts $summary [format "  %8d  worst %10.1f ps  %s" $failing($key) $failing_worst($key) $key]
+}
 close $summary
 puts "block timing finished"

@@ -104,7 +104,14 @@ PNR_DIR = $(BUILD)/pnr/$(PNR_UNIT)
 PNR_CORES ?= 4
 .PHONY: pnr pnr-all pnr-synth pnr-layout pnr-check pnr-eq pnr-gates
 
-pnr: pnr-synth pnr-layout pnr-check pnr-eq
+# The equivalence proof runs even where the sign-off check fails, so that
+# a unit with a timing failure still has its netlist proved. Either failure
+# fails the target.
+pnr: pnr-synth pnr-layout
+	@status=0; \
+	  $(MAKE) -s pnr-check PNR_UNIT=$(PNR_UNIT) || status=1; \
+	  $(MAKE) -s pnr-eq PNR_UNIT=$(PNR_UNIT) || status=1; \
+	  exit $$status
 
 pnr-synth:
 	@$(MAKE) -s synth-unit UNIT=$(PNR_UNIT) UNIT_PARAMS=LANES=1 UNIT_STAGES=1 UNIT_DIR=$(PNR_DIR)/synth > /dev/null \
@@ -125,9 +132,10 @@ pnr-check:
 	@$(PYTHON) pnr/check_layout.py $(PNR_DIR)/flow $(PNR_UNIT) > $(PNR_DIR)/signoff.txt; \
 	  status=$$?; cat $(PNR_DIR)/signoff.txt; exit $$status
 
-# The routed netlist against the RTL
+# The routed netlist against the RTL, with a wall-clock budget in seconds
+EQ_BUDGET_S ?= 3600
 pnr-eq:
-	@tools/pnr/equivalence.sh $(CURDIR) $(ASAP7_DIR) $(PNR_UNIT) $(PNR_DIR)/synth \
+	@EQ_BUDGET_S=$(EQ_BUDGET_S) tools/pnr/equivalence.sh $(CURDIR) $(ASAP7_DIR) $(PNR_UNIT) $(PNR_DIR)/synth \
 	  $(PNR_DIR)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v $(PNR_DIR)/equivalence
 
 # Every unit in turn; a unit that fails does not stop the others

@@ -385,8 +385,8 @@ last input to its last output (2,090 at LANES 1).
      - 24
 
 The stage-2 start also waits for the y delay of the window's first pilots, so
-the first output beat follows the last input beat by about 1,340 to 1,400
-cycles in the top-level tests, against the 1,600-cycle limit.
+the first output beat follows the last input beat by 1,329 to 1,377 cycles
+in the top-level tests that check it, against the 1,600-cycle limit.
 
 Inverse FFT cores
 -----------------

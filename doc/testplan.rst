@@ -263,6 +263,9 @@ The list is ``dv/tests/tests.txt``. ``make test`` runs all of it, and
      - smoke, Wiener, short segments, reset, capture, registers, interrupt,
        mode change, window sweep, resets on each side, strobes and the cut
        capture at LANES 1
+   * - back_to_back_lanes1
+     - 24 segments without gaps at LANES 1, 2,048-cycle admission interval,
+       SNR
 
 Cover points
 ------------

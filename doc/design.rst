@@ -258,31 +258,6 @@ leave in bit-reversed order.
 
 The factor after a butterfly depends on the stage's phase in its group:
 
-Wiener bank
------------
-
-The D table at LANES 4 is arranged in four row classes by offset modulo 4.
-Because P is a multiple of 4 and stage 2 keeps the input's lane alignment,
-the row of lane j is congruent to j - phi modulo 4 for a whole segment. Class
-c holds rows c, c + 4, ..., c + 28 of both banks and reads the row of lane
-(c + phi) mod 4 through a one-hot select over its own 16 rows. One rotation
-per segment, taken from PHASE at the segment's first w beat, then steers the
-four class outputs to the lanes. No lane selects among all 64 rows. A lane
-whose row lies outside its class reads zero taps, and the bound checker
-asserts that this never happens.
-
-A D table read goes through the class selects of the shadow bank, which no
-segment in flight reads while the table banks allow the access. The read
-still waits for a cycle in which the datapath does not read that bank. The
-OR of the shadow bank's class outputs then holds only the addressed row and
-component, and a 40-way column select gives the word. Writes use their own
-row and column selects. At LANES 1 there is one class and both banks share a
-one-port RAM that is read by row on every symbol, with table accesses
-waiting for a free cycle.
-
-Per component and lane the bank makes 87 real multiplications a symbol: 80
-for the 40 taps, four in the normalization and three in the final rotation.
-
 .. list-table::
    :header-rows: 1
 
@@ -323,9 +298,8 @@ count, and the bits of that count select the fold and the factors.
 
 The W8 stage (``bcpr_fft_dif_w8``) forms v_re + v_im and v_im - v_re for
 m = 1, or v_im - v_re and -(v_re + v_im) for m = 3, in a 21-bit pre-add
-stage. The next stage
-multiplies by K = 11,585 as six shifted terms in one carry-save tree and
-carry-propagate add. Operands without a W8 factor take 2^14 there instead of
+stage. The next stage multiplies by K = 11,585 as six shifted terms in one
+carry-save tree and carry-propagate add. Operands without a W8 factor take 2^14 there instead of
 K, so every position of the stage rounds the same 35-bit product by 2^15.
 
 The twiddle stage (``bcpr_fft_dif_twiddle``) reads W(q) and the sums the
@@ -336,6 +310,35 @@ table's output register meets the butterfly operand register, and
 ``bcpr_cmul3`` (pre-add, full-width products, post-add) feeds the rounding
 register. At LANES 4 a forward FFT therefore has 4 lanes x 3 twiddle stages x
 3 = 36 real multipliers, and nothing else in it multiplies two signals.
+
+Wiener bank
+-----------
+
+The D table at LANES 4 is arranged in four row classes by offset modulo 4.
+Because P is a multiple of 4 and stage 2 keeps the input's lane alignment,
+the row of lane j is congruent to j - phi modulo 4 for a whole segment. Class
+c holds rows c, c + 4, ..., c + 28 of both banks and reads the row of lane
+(c + phi) mod 4 through a one-hot select over its own 16 rows. One rotation
+per segment, taken from PHASE at the segment's first w beat, then steers the
+four class outputs to the lanes. No lane selects among all 64 rows. A lane
+whose row lies outside its class reads zero taps, and the bound checker
+asserts that this never happens.
+
+A D table read goes through the class selects of the shadow bank, which no
+segment in flight reads while the table banks allow the access. The read
+still waits for a cycle in which the datapath does not read that bank. The
+OR of the shadow bank's class outputs then holds only the addressed row and
+component, and a 40-way column select gives the word. Writes use their own
+row and column selects. At LANES 1 there is one class and both banks share a
+one-port RAM that is read by row on every symbol, with table accesses
+waiting for a free cycle.
+
+Per component and lane the bank makes 87 real multiplications a symbol: 80
+for the 40 taps, four in the normalization and three in the final rotation.
+The unit takes 24 cycles from w to z:
+
+.. list-table::
+   :header-rows: 1
 
    * - Stage from w
      - Step

@@ -510,7 +510,7 @@ bipartite table, a sum of two table reads with no multiplication.
 2. If b0 = 0, u = (16,384, 0) for a0 > 0 and (-16,384, 0) for a0 < 0. If
    a0 = 0, u = (0, 16,384) for b0 > 0 and (0, -16,384) for b0 < 0.
 3. Otherwise, let g be the largest integer in 0 to 14 with
-   max(|a0|, |b0|) 2^g < 2^15, a = a0 2^g, b = b0 2^g and
+   max(abs(a0), abs(b0)) 2^g < 2^15, a = a0 2^g, b = b0 2^g and
    R = a^2 + b^2. If R >= 2^30, R' = floor(R / 4) and e = 1, else R' = R and
    e = 0, so R' lies in 2^28 to 2^30 - 1.
 4. Table index: o = 1 when R' >= 2^29, else 0, and
@@ -544,15 +544,18 @@ e = s + W - 1.
 Zero estimates and other invariants
 -----------------------------------
 
-The arithmetic gives these properties, which the testbench checks on every
-segment:
+The arithmetic gives these properties:
 
-- |z| equals |y| within one LSB of the 12-bit output.
+- abs(z) equals abs(y) within one LSB of the 12-bit output for every sample
+  with abs(y) at most 2,047. A larger y can saturate once rotated.
 - With C all zero and D the identity (tap 16,384 at c' = c and j = 0, zero
   elsewhere), every window sample equals 4x, provided every pilot arrives as a
   positive real multiple of its table symbol. Only then are the estimates
   positive real, so that step 2 of the normalization returns (16,384, 0).
 - Each segment yields exactly W symbols, in order, with the pilot flags above.
+
+The testbench checks the first and the last on every segment, and the second
+in the test that loads that table setting.
 
 When stage 2 runs and v^ of a window symbol is zero on a component of an
 active subcarrier, EST_ZERO is set. An all-zero segment therefore leaves the

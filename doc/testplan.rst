@@ -105,7 +105,10 @@ Scenario commands
 
 The testbench drives the DUT inputs after the rising edge and samples
 completions at the falling edge, so that it behaves the same in every
-simulator. Each run starts from a random register state.
+simulator. Each simulation starts from a random register state. Tests that
+share a table set run in one simulation with a reset between them, so only
+the first of them starts from random values and the others from the state
+that reset leaves.
 
 Plusargs
 ~~~~~~~~

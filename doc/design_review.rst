@@ -1,11 +1,11 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. They worked concrete cases through it and reported
-the faults they could show. A second review of the plan added cases 11 to 15, and the review of the
+We reviewed the plan before design work against the requirements alone,
+working concrete cases through it and keeping the faults that a case could
+show. A second pass over the plan added cases 11 to 15, the review of the
 arithmetic revision (radix-2^3 FFTs, three-multiplication products, the D
-table by row class) added cases 16 to 18. A later reading of the RTL added
+table by row class) added cases 16 to 18, and a reading of the RTL added
 case 19, which changed the input port's timing.
 Each row gives the failing case, its severity, the change we made, and the
 test or run that covers it. Test names are those of ``make test``.

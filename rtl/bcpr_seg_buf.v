@@ -153,8 +153,22 @@ module bcpr_seg_buf #(
     end
   end
 
-  assign admit = admit_beat;
-  assign admit_seq = seq_reg;
+  // ADMISSION HANDSHAKE
+  // admit leaves from a register, one cycle after the start beat is taken, so
+  // no input port reaches bcpr_regs through logic. The modes are sampled from
+  // cfg_next in that same cycle, the one in which bcpr_regs applies its pending
+  // set and bank swap, so a commit can never fall between the two.
+  reg admit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      admit_reg <= 1'b0;
+    end else begin
+      admit_reg <= admit_beat;
+    end
+  end
+
+  assign admit = admit_reg;
 
   // SEGMENT CONTEXT
   reg [`BCPR_CFG_W-1:0] seg_cfg_reg;
@@ -183,19 +197,26 @@ module bcpr_seg_buf #(
   wire [BEAT_W-1:0] admit_mask = active_mask(cfg_next[`BCPR_C_NSUB]);
 
   // While no segment is open the context follows the next start beat, and its
-  // admission freezes it. This keeps the wide enables off the path through the
+  // start freezes it. This keeps the wide enables off the path through the
   // start beat's SOS bit.
   always @(posedge clk) begin
     if (!open_reg) begin
-      seg_cfg_reg <= cfg_next;
       seg_pindex_reg <= start_pindex;
       seg_phase_reg <= start_phase;
       seg_seq_reg <= seq_reg;
       seg_store_reg <= store_next_reg;
       seg_spec_reg <= spec_next_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (admit_reg) begin
+      seg_cfg_reg  <= cfg_next;
       seg_mask_reg <= admit_mask;
     end
   end
+
+  assign admit_seq = seg_seq_reg;
 
   // WINDOW LEGALITY
   reg         check_start_reg;
@@ -210,7 +231,7 @@ module bcpr_seg_buf #(
     if (!rst_n) begin
       check_start_reg <= 1'b0;
     end else begin
-      check_start_reg <= admit_beat;
+      check_start_reg <= admit_reg;
     end
   end
 
@@ -237,8 +258,8 @@ module bcpr_seg_buf #(
 
   // DESCRIPTOR
   // The register follows the open segment and freezes with its last beat, when
-  // it is known whether the segment was cut, so it holds the old descriptor
-  // through the next segment's first fft_in beat.
+  // it is known whether the segment was cut. The next segment opens no earlier
+  // than the cycle after, so the descriptor holds through the last fft_in beat.
   wire aborted = pad_reg;
   wire usable = !aborted && legal && seg_cfg_reg[`BCPR_C_BANK_VALID];
   wire s1_run = seg_cfg_reg[`BCPR_C_S1] && usable;
@@ -268,13 +289,46 @@ module bcpr_seg_buf #(
     end
   end
 
+  // INPUT BEAT REGISTER
+  // Beats are masked one stage after they are taken. The first beat of a
+  // segment is masked in the cycle of admit, with the NSUB sampled there.
+  reg              in_valid_reg;
+  reg              in_last_reg;
+  reg [ADDR_W-1:0] in_index_reg;
+  reg [       2:0] in_slot_reg;
+  reg [BEAT_W-1:0] in_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_reg <= 1'b0;
+      in_last_reg  <= 1'b0;
+    end else begin
+      in_valid_reg <= seg_beat;
+      in_last_reg  <= seg_last;
+    end
+  end
+
+  // A beat taken while no segment is open is either a start beat or an orphan
+  // that is dropped, so the slot is chosen by the open state alone.
+  wire beat_load = s_axis_tvalid || hold_valid_reg;
+
+  always @(posedge clk) begin
+    if (beat_load || pad_reg) begin
+      in_index_reg <= seg_beat_index;
+      in_slot_reg  <= open_reg ? seg_store_reg : store_next_reg;
+      in_data_reg  <= pad_reg ? {BEAT_W{1'b0}} : start_data;
+    end
+  end
+
   // BEAT REGISTER
-  reg              beat_valid_reg;
-  reg              beat_first_reg;
-  reg              beat_last_reg;
-  reg [ADDR_W-1:0] beat_index_reg;
-  reg [       2:0] beat_slot_reg;
-  reg [BEAT_W-1:0] beat_data_reg;
+  reg               beat_valid_reg;
+  reg               beat_first_reg;
+  reg               beat_last_reg;
+  reg  [ADDR_W-1:0] beat_index_reg;
+  reg  [       2:0] beat_slot_reg;
+  reg  [BEAT_W-1:0] beat_data_reg;
+
+  wire [BEAT_W-1:0] beat_mask = admit_reg ? admit_mask : seg_mask_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -282,22 +336,17 @@ module bcpr_seg_buf #(
       beat_first_reg <= 1'b0;
       beat_last_reg  <= 1'b0;
     end else begin
-      beat_valid_reg <= seg_beat;
-      beat_first_reg <= admit_beat;
-      beat_last_reg  <= seg_last;
+      beat_valid_reg <= in_valid_reg;
+      beat_first_reg <= admit_reg;
+      beat_last_reg  <= in_last_reg;
     end
   end
 
-  // A beat taken while no segment is open is either a start beat or an orphan
-  // that is dropped, so the slot and mask are chosen by the open state alone.
-  wire beat_load = s_axis_tvalid || hold_valid_reg;
-
   always @(posedge clk) begin
-    if (beat_load || pad_reg) begin
-      beat_index_reg <= seg_beat_index;
-      beat_slot_reg <= open_reg ? seg_store_reg : store_next_reg;
-      beat_data_reg  <= pad_reg ? {BEAT_W{1'b0}} :
-          start_data & (open_reg ? seg_mask_reg : admit_mask);
+    if (in_valid_reg) begin
+      beat_index_reg <= in_index_reg;
+      beat_slot_reg  <= in_slot_reg;
+      beat_data_reg  <= in_data_reg & beat_mask;
     end
   end
 

@@ -17,8 +17,9 @@ module tb_seg_buf;
   localparam int SLOTS = `BCPR_STORE_SLOTS;
   localparam int CREDITS = `BCPR_SPEC_SLOTS;
   localparam int READ_LAT = `BCPR_STORE_RD_LAT;
-  localparam int BEAT_LAT = 1;  // accepted beat to its fft_in beat
-  localparam int PAD_LAT = 2;  // cutting start beat taken to the first padding beat
+  localparam int ADMIT_LAT = 1;  // start beat taken, or released from the hold, to admit
+  localparam int BEAT_LAT = 2;  // accepted beat to its fft_in beat
+  localparam int PAD_LAT = 3;  // cutting start beat taken to the first padding beat
 
   // DUT
   logic                     clk = 1'b0;
@@ -252,6 +253,10 @@ module tb_seg_buf;
   bit m_held;  // start beat taken at a cut and not yet admitted
   src_beat_t m_held_beat;
   int m_held_from;  // first cycle the held beat may be admitted
+  bit m_starting;  // start beat taken between segments, admitted in the next cycle
+  src_beat_t m_start_beat;
+  bit prev_credit_ok;
+  bit prev_slot_ok;
   int admit_cycles[$];
 
   int exp_short, exp_orphan, exp_illegal;
@@ -362,7 +367,7 @@ module tb_seg_buf;
       exp_illegal++;
       n_illegal_seen++;
     end
-    expect_beat(beat.data, 0, cycle + BEAT_LAT);
+    expect_beat(beat.data, 0, cycle - ADMIT_LAT + BEAT_LAT);
   endtask
 
   // CONSUMER STATE
@@ -399,6 +404,9 @@ module tb_seg_buf;
     admit_cycles.delete();
     m_open = 0;
     m_held = 0;
+    m_starting = 0;
+    prev_credit_ok = 0;
+    prev_slot_ok = 0;
     m_next = 0;
     m_admits = 0;
     m_spec_released = 0;
@@ -460,33 +468,42 @@ module tb_seg_buf;
       credit_ok = (m_admits - m_spec_released) < CREDITS;
       slot_ok = (m_admits - m_store_released) < SLOTS;
 
-      // The held start beat is admitted as soon as the padding is over and a
-      // slot and a credit are free, and takes the modes of that cycle.
-      if (admit && !handshake) begin
-        if (!m_held) begin
-          fail("admit without a handshake or a held start beat");
-        end else begin
+      // admit follows a start beat taken between segments by one cycle, or the
+      // release of the held start beat, which happens as soon as the padding is
+      // over and a slot and a credit are free. The segment takes the modes of
+      // the cycle of admit.
+      if (admit) begin
+        if (admit_seq != 4'(m_admits))
+          fail($sformatf("admit_seq %0d, expected %0d", admit_seq, m_admits % 16));
+        if (m_starting) begin
+          m_starting = 0;
+          admit_model(m_start_beat);
+        end else if (m_held) begin
           if (cycle < m_held_from) fail("held start beat admitted before the padding ended");
-          if (admit_seq != 4'(m_admits))
-            fail($sformatf("admit_seq %0d, expected %0d", admit_seq, m_admits % 16));
-          if (!credit_ok) fail("held beat admitted with no spectrum credit");
-          if (!slot_ok) fail("held beat admitted with no free store slot");
+          if (!prev_credit_ok) fail("held beat admitted with no spectrum credit");
+          if (!prev_slot_ok) fail("held beat admitted with no free store slot");
           m_held = 0;
           n_held_admits++;
           admit_model(m_held_beat);
+        end else begin
+          fail("admit without a start beat taken or held");
         end
-      end else if (m_held && cycle >= m_held_from) begin
-        if (credit_ok && slot_ok) fail("held start beat not admitted with a slot and credit free");
-        n_held_waits++;
-        if (!credit_ok) n_credit_blocked++;
-        else if (!slot_ok) n_slot_blocked++;
+      end else begin
+        if (m_starting) fail("start beat accepted without admit in the next cycle");
+        m_starting = 0;
+        if (m_held && cycle >= m_held_from) begin
+          if (prev_credit_ok && prev_slot_ok)
+            fail("held start beat not admitted with a slot and credit free");
+          n_held_waits++;
+          if (!prev_credit_ok) n_credit_blocked++;
+          else if (!prev_slot_ok) n_slot_blocked++;
+        end
       end
 
       if (handshake) begin
         if (sos && m_open) begin
           // Start beat against an open segment: the rest is padded and the
           // start beat is held.
-          if (admit) fail("admit on a start beat that cuts a segment");
           if (m_held) fail("second start beat taken while one is held");
           exp_short++;
           for (int k = 0; m_open; k++) expect_beat('0, 1, cycle + PAD_LAT + k);
@@ -495,21 +512,15 @@ module tb_seg_buf;
           m_held_beat.user = s_axis_tuser;
           m_held_from = expq[$].due;
         end else if (sos) begin
-          src_beat_t beat;
           if (m_held) fail("start beat taken while one is held");
-          if (!admit) fail("start beat accepted without admit");
-          if (admit_seq != 4'(m_admits))
-            fail($sformatf("admit_seq %0d, expected %0d", admit_seq, m_admits % 16));
           if (!credit_ok) fail("admitted with no spectrum credit");
           if (!slot_ok) fail("admitted with no free store slot");
-          beat.data = s_axis_tdata;
-          beat.user = s_axis_tuser;
-          admit_model(beat);
+          m_starting = 1;
+          m_start_beat.data = s_axis_tdata;
+          m_start_beat.user = s_axis_tuser;
         end else if (m_open) begin
-          if (admit) fail("admit on a body beat");
           expect_beat(s_axis_tdata, 0, cycle + BEAT_LAT);
         end else begin
-          if (admit) fail("admit on an orphan beat");
           if (m_held) fail("orphan beat taken while a start beat is held");
           if (!credit_ok || !slot_ok) fail("orphan beat taken while no segment could be admitted");
           exp_orphan++;
@@ -519,7 +530,7 @@ module tb_seg_buf;
       end
 
       // Between segments any beat waits only while no segment can be admitted.
-      if (s_axis_tvalid && !m_open && !m_held && !handshake) begin
+      if (s_axis_tvalid && !m_open && !m_held && !m_starting && !handshake) begin
         if (!credit_ok) n_credit_blocked++;
         else if (!slot_ok) n_slot_blocked++;
         if (credit_ok && slot_ok) stall_run++;
@@ -529,6 +540,8 @@ module tb_seg_buf;
         stall_run = 0;
       end
 
+      prev_credit_ok = credit_ok;
+      prev_slot_ok   = slot_ok;
       if (spec_release) m_spec_released++;
       if (store_release) m_store_released++;
 
@@ -649,7 +662,8 @@ module tb_seg_buf;
     @(negedge clk) rst_n <= 1'b0;
     repeat ($urandom_range(2, 4)) @(negedge clk);
     // A start beat offered in the first cycle after reset waits that cycle
-    // out, ready being low, and is admitted in the second.
+    // out, ready being low, is accepted in the second and admitted in the
+    // third.
     source_held = 1;
     src_q.delete();
     src_q.push_back(make_beat(1));
@@ -662,11 +676,14 @@ module tb_seg_buf;
     if (s_axis_tready || admit) fail("start beat taken in the first cycle after reset");
     @(posedge clk);
     #1;
-    if (!(admit && s_axis_tready)) fail("start beat not admitted in the second cycle after reset");
-    else n_reset_admits++;
-    n_resets++;
+    if (!s_axis_tready || admit) fail("start beat not accepted in the second cycle after reset");
     @(negedge clk);
     source_held = 0;
+    @(posedge clk);
+    #1;
+    if (!admit) fail("start beat not admitted in the third cycle after reset");
+    else n_reset_admits++;
+    n_resets++;
   endtask
 
   // The reference must reproduce the example of the specification: at P = 32

@@ -1,7 +1,11 @@
 # Segment buffer latency at LANES 4 with the FFT length cut to 32 (8 beats a
-# segment): the last beat of a complete segment is on fft_in 1 cycle after
-# its last input beat, and a cut segment's padding ends within 8 cycles.
-# Bounded to depth 40, five segments.
+# segment): every last fft_in beat comes exactly 2 cycles after a segment's
+# last input beat or its last padding beat, a cut segment's last fft_in beat
+# within 9 cycles of the cut, admit 1 cycle after a start beat is taken or
+# the held start beat leaves the hold in the first cycle after its padding
+# with a slot and a credit free, and the first fft_in beat 1 cycle after
+# admit. Bounded to depth 40, five segments; the cover reaches a held start
+# beat that waits for a slot or a credit at step 29.
 [tasks]
 bmc
 cover
@@ -10,7 +14,7 @@ cover
 bmc: mode bmc
 bmc: depth 40
 cover: mode cover
-cover: depth 20
+cover: depth 40
 
 [engines]
 smtbmc yices

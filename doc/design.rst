@@ -178,16 +178,28 @@ Flow control
      - AXI4-Stream
      - TVALID and TREADY
 
-bcpr_seg_buf drives ``s_axis_tready`` from a register, so no input port
-reaches an output port through logic. The next value is decided from the
-open, padding and hold state and from the slot and credit counts after the
-cycle's own admission and releases. Between segments ready is high only when
-a segment can be admitted, so a start beat taken there is admitted in the
-same cycle, and a start beat right after a segment's last beat costs no
+bcpr_seg_buf drives ``s_axis_tready`` from a register. The next value is
+decided from the open, padding and hold state and from the slot and credit
+counts after the cycle's own start beat and releases. Between segments ready
+is high only when a segment can be admitted, so a start beat taken there is
+always admitted, and a start beat right after a segment's last beat costs no
 cycle. A start beat that cuts a segment is taken into a one-beat hold
-register while the rest of the cut segment is padded. It is admitted from
-there in the first cycle after the padding in which a slot and a credit are
-free, and ready stays low until then.
+register while the rest of the cut segment is padded. It leaves the hold in
+the first cycle after the padding in which a slot and a credit are free, and
+ready stays low until then.
+
+We register ``admit``, so no input port of the block reaches bcpr_regs, or
+any other output of bcpr_seg_buf, through logic. ``admit`` rises in the cycle
+after the start beat is taken or leaves the hold. bcpr_seg_buf samples
+``cfg_next`` in that cycle, which is also the cycle in which bcpr_regs applies
+the pending modes and the bank swap, so the modes and bank a segment carries
+always match what bcpr_regs applied and counts. The slot and credit are
+counted when the start beat is taken, so ready is still decided a cycle
+ahead. NSUB is known only in the cycle of ``admit``, so every beat is masked
+one register stage after it is taken, and a segment's last input beat
+reaches ``fft_in`` two cycles later. We chose this over a register on the
+input beat, which would also have delayed the ready and hold decisions by a
+cycle and would have needed a second hold entry.
 
 The forward FFT stages are elastic: each stage's delay memory is a FIFO that
 takes the new segment's samples as they arrive and drains the previous

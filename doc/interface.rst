@@ -55,8 +55,9 @@ After reset the ports come up as follows:
 - An APB setup phase may be presented in the first cycle after reset. A
   register access then completes in the second cycle without wait states.
 - ``s_axis_tready`` rises in the second cycle after reset, so a beat offered
-  in the first cycle after reset is accepted in the second. A start beat is
-  admitted there, and a beat without SOS is discarded as an orphan.
+  in the first cycle after reset is accepted in the second. A start beat
+  accepted there is admitted in the third cycle, and a beat without SOS is
+  discarded as an orphan.
 - ``m_axis_tvalid`` stays low until a window of a segment admitted after the
   reset reaches the output.
 
@@ -203,13 +204,14 @@ low on any beat and must hold the beat as AXI4-Stream requires.
 - While a segment is open, ``s_axis_tready`` is high, except while a cut
   segment is padded (below).
 - While no segment is open, ``s_axis_tready`` is high only when a segment can
-  be admitted. A start beat accepted then is admitted in the same cycle.
+  be admitted. A start beat accepted then is admitted in the next cycle.
 - The cycle after a segment's last beat can accept the next start beat, so
   segments can follow each other without a gap, one every 2,048 / LANES
   cycles.
 
 Admission takes the modes that were last committed (see Modes and commit)
-and the start beat's PINDEX and PHASE. These stay with the segment to the end
+and the start beat's PINDEX and PHASE. A commit in the cycle in which the
+start beat is accepted therefore applies to that segment. These stay with the segment to the end
 of the pipeline.
 
 Errors at the input:
@@ -218,10 +220,11 @@ Errors at the input:
   segment early. The start beat is accepted and held inside the slice. The
   slice pads the remaining symbol times of the cut segment with zero samples,
   one beat per cycle from the next cycle, marks the segment aborted and sets
-  FRAME_SHORT. The held beat is admitted in the first cycle after the last
-  padding beat in which a segment can be admitted, with the modes committed
-  at that cycle, and starts the new segment as usual. ``s_axis_tready`` is
-  low from the cycle after the cut through the cycle of that admission.
+  FRAME_SHORT. The held beat leaves the hold in the first cycle after the
+  last padding beat in which a segment can be admitted. It is admitted in the
+  next cycle, with the modes committed at that cycle, and starts the new
+  segment as usual. ``s_axis_tready`` is low from the cycle after the cut
+  through the cycle in which the held beat leaves the hold.
 - A beat without SOS while no segment is open is an orphan. It is accepted
   and discarded, and FRAME_ORPHAN is set. Because ``s_axis_tready`` is high
   between segments only when a segment can be admitted, an orphan offered

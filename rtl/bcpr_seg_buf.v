@@ -258,8 +258,8 @@ module bcpr_seg_buf #(
 
   // DESCRIPTOR
   // The register follows the open segment and freezes with its last beat, when
-  // it is known whether the segment was cut. The next segment opens no earlier
-  // than the cycle after, so the descriptor holds through the last fft_in beat.
+  // it is known whether the segment was cut. It changes again no earlier than
+  // the cycle after the segment's last fft_in beat.
   wire aborted = pad_reg;
   wire usable = !aborted && legal && seg_cfg_reg[`BCPR_C_BANK_VALID];
   wire s1_run = seg_cfg_reg[`BCPR_C_S1] && usable;

@@ -210,9 +210,10 @@ low on any beat and must hold the beat as AXI4-Stream requires.
   cycles.
 
 Admission takes the modes that were last committed (see Modes and commit)
-and the start beat's PINDEX and PHASE. A commit in the cycle in which the
-start beat is accepted therefore applies to that segment. These stay with the segment to the end
-of the pipeline.
+and the start beat's PINDEX and PHASE. These stay with the segment to the end
+of the pipeline. A commit write in the cycle in which a start beat is
+accepted applies to that segment, because the segment is admitted in the next
+cycle.
 
 Errors at the input:
 

@@ -60,7 +60,7 @@ module bcpr_seg_buf #(
 
   // START BEAT HOLD
   // A start beat that cuts a segment is taken here while the cut segment is
-  // padded, and is admitted from here once the padding is over.
+  // padded, and leaves once the padding is over and a slot and credit are free.
   reg hold_valid_reg;
   reg [BEAT_W-1:0] hold_data_reg;
   reg [7:0] hold_pindex_reg;

@@ -56,10 +56,14 @@ module bcpr_seg_buf_checker #(
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !s_axis_tready)
   else $error("ready during reset or in the first cycle after it");
 
+  // admit follows the start beat taken between segments, or the release of
+  // the held start beat, by one cycle
   a_admit_handshake :
-  assert property (admit == (hold_valid_reg ? !open_reg && admit_ok_reg :
-                             s_axis_tvalid && s_axis_tready && s_axis_tuser[`BCPR_TU_SOS] && !open_reg))
-  else $error("admit without an accepted or held start beat");
+  assert property (admit == $past(
+      rst_n && (hold_valid_reg ? !open_reg && admit_ok_reg :
+                s_axis_tvalid && s_axis_tready && s_axis_tuser[`BCPR_TU_SOS] && !open_reg)
+  ))
+  else $error("admit without an accepted or held start beat in the cycle before");
 
   a_pad_not_ready :
   assert property (pad_reg |-> !s_axis_tready);
@@ -77,13 +81,13 @@ module bcpr_seg_buf_checker #(
   ))
   else $error("start beat held without a cut");
   a_hold_stable :
-  assert property (hold_valid_reg && !admit |=> hold_valid_reg)
+  assert property (hold_valid_reg |=> hold_valid_reg || admit)
   else $error("held start beat lost");
   a_ready_can_admit :
   assert property (s_axis_tready && !open_reg |-> admit_ok_reg)
   else $error("ready between segments with no slot or credit free");
   a_held_admit_prompt :
-  assert property (hold_valid_reg && !open_reg && admit_ok_reg |-> admit)
+  assert property (hold_valid_reg && !open_reg && admit_ok_reg |=> admit)
   else $error("held start beat not admitted with a slot and credit free");
 
   // CREDITS
@@ -93,7 +97,7 @@ module bcpr_seg_buf_checker #(
   assert property (spec_release |-> credit_reg < CREDITS || admit)
   else $error("spectrum credit returned with none taken");
   a_admit_credit :
-  assert property (admit |-> credit_reg != 0)
+  assert property (admit |-> $past(credit_reg) != 0)
   else $error("admission without a spectrum credit");
 
   // SLOT OWNERSHIP
@@ -112,7 +116,7 @@ module bcpr_seg_buf_checker #(
   a_used_bound :
   assert property (store_used_reg <= SLOTS);
   a_admit_slot :
-  assert property (admit |-> store_used_reg < SLOTS)
+  assert property (admit |-> $past(store_used_reg) < SLOTS)
   else $error("admission without a free store slot");
   a_release_owned :
   assert property (store_release |-> reader_slots != 0 || admit)
@@ -136,7 +140,7 @@ module bcpr_seg_buf_checker #(
   a_admit_first :
   assert property (admit |=> fft_in_first);
   a_pad_stream :
-  assert property (pad_reg |=> fft_in_valid)
+  assert property (pad_reg |-> ##2 fft_in_valid)
   else $error("padding beat missing");
 
   // EVENTS

@@ -22,40 +22,37 @@ module bcpr_seg_buf_latency_checker #(
 
   // SEGMENT MODEL FROM THE PORTS
   logic               open_reg;
-  logic               cut_reg;
   logic [COUNT_W-1:0] count_reg;
 
   wire                accept = s_axis_tvalid && s_axis_tready;
-  wire                in_last = accept && !sos && open_reg && !cut_reg && count_reg == LAST_BEAT;
-  wire                cut = s_axis_tvalid && sos && open_reg && !cut_reg;
+  wire                in_last = accept && !sos && open_reg && count_reg == LAST_BEAT;
+  wire                cut = accept && sos && open_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       open_reg  <= 1'b0;
-      cut_reg   <= 1'b0;
       count_reg <= {COUNT_W{1'b0}};
     end else begin
-      if (in_last || (fft_in_valid && fft_in_last && cut_reg)) begin
+      // The start beat that cuts a segment opens the next one, whose beats
+      // follow once the padding is over.
+      if (in_last) begin
         open_reg <= 1'b0;
-        cut_reg  <= 1'b0;
-      end else if (cut) begin
-        cut_reg <= 1'b1;
       end
       if (accept && sos) begin
         open_reg  <= 1'b1;
         count_reg <= COUNT_W'(1);
-      end else if (accept && open_reg && !cut_reg) begin
+      end else if (accept && open_reg) begin
         count_reg <= count_reg + 1'b1;
       end
     end
   end
 
   a_store_latency :
-  assert property (in_last |=> fft_in_valid && fft_in_last)
-  else $error("segment's last beat not on fft_in in the cycle after its last input beat");
+  assert property (in_last |-> ##2 fft_in_valid && fft_in_last)
+  else $error("segment's last beat not on fft_in two cycles after its last input beat");
 
   a_pad_latency :
-  assert property (cut |-> ##[1:BEATS] fft_in_valid && fft_in_last)
+  assert property (cut |-> ##[1:BEATS+1] fft_in_valid && fft_in_last)
   else $error("cut segment's padding not finished within a segment of beats");
 
 endmodule

@@ -21,9 +21,16 @@ for lanes in 1 4; do
       --out "$vectors" >/dev/null
     python3 dv/unit/wiener/wiener_ref.py --seed "$seed" --norm-vectors "$vectors/norm.txt" >/dev/null
     rc=0
+    # the sweep fails here when some one-LSB table error would change no vector's u
+    if ! python3 dv/unit/wiener/wiener_ref.py --seed "$seed" --sweep-vectors "$vectors/sweep.txt" \
+      >"$build/sweep_lanes${lanes}_seed${seed}.log"; then
+      echo "bcpr_wiener LANES $lanes seed $seed: FAIL, see $build/sweep_lanes${lanes}_seed${seed}.log"
+      status=1
+      continue
+    fi
     tools/sim --seed "$seed" --random-init "$seed" --top tb_wiener -I rtl -D TB_LANES="$lanes" "${sources[@]}" \
       dv/bind/bcpr_wiener_checker.sv dv/unit/wiener/tb_wiener.sv +dir="$vectors" \
-      +norm_vectors="$vectors/norm.txt" >"$log" 2>&1 || rc=$?
+      +norm_vectors="$vectors/norm.txt" +sweep_vectors="$vectors/sweep.txt" >"$log" 2>&1 || rc=$?
     if [ "$rc" -eq 0 ] && grep -q '^1 passed, 0 failed$' "$log"; then
       echo "bcpr_wiener LANES $lanes seed $seed: pass ($(grep -Eo '^[0-9]+ beats' "$log"))"
     else

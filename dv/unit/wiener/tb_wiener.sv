@@ -270,9 +270,12 @@ module tb_wiener;
   // NORMALIZATION CASES
   // A normalizer of its own takes one estimate a cycle: directed cases,
   // random ones, then the reference's vectors when +norm_vectors names
-  // them. Every result is checked against the steps of the specification
-  // computed here, with the two tables from their formulas in floating
-  // point, and a reference vector against its own u as well.
+  // them and its table sweep when +sweep_vectors does. Every result is
+  // checked against the steps of the specification computed here, with the
+  // two tables from their formulas in floating point, and a reference
+  // vector against its own u as well. A sweep case also marks the table
+  // entries it reads when this model's u moves with y1 one LSB up or down,
+  // and every entry of RSA and RSB must be marked both ways.
   localparam integer NORM_LATENCY = 10;
   localparam real MAGNITUDE_BOUND = 7.0e-5;
   localparam integer RANDOM_NORM_CASES = 20000;
@@ -286,6 +289,10 @@ module tb_wiener;
   int                 norm_checks = 0;
   int                 norm_reference_cases = 0;
   int                 norm_sections            [int];  // o x 32 + t0 of the cases of step 3
+  int                 norm_sweep_cases = 0;
+  // Table entries whose one-LSB error up (bit 0) or down (bit 1) a sweep case saw
+  bit          [ 1:0] probed_a                 [2048];
+  bit          [ 1:0] probed_b                 [1024];
 
   bcpr_wiener_norm u_norm_check (
       .clk   (clk),
@@ -317,13 +324,18 @@ module tb_wiener;
     return root;
   endfunction
 
-  // Steps 1 to 6 of the normalization; returns 1 for a case of step 3
-  function automatic bit unit_model(input int a0, input int b0, output int u_r, output int u_i,
-                                    output int region);
+  // Steps 1 to 6 of the normalization, with y1 moved by y1_offset; returns 1
+  // for a case of step 3, with its RSA index o x 1024 + t0 x 32 + t1 and RSB
+  // index o x 512 + t0 x 16 + t2
+  function automatic bit unit_model(input int a0, input int b0, input int y1_offset, output int u_r,
+                                    output int u_i, output int region, output int index_a,
+                                    output int index_b);
     longint a, b, radius, scaled, rsa, rsb, y1;
     int g, e, o, t, t0, t1, t2, largest;
     real x_a, x_b;
-    region = -1;
+    region  = -1;
+    index_a = -1;
+    index_b = -1;
     if (a0 == 0 && b0 == 0) begin
       u_r = 16384;
       u_i = 0;
@@ -356,10 +368,12 @@ module tb_wiener;
     x_b = (2.0 ** o) * (1.0 + (512.0 * t0 + 256.0) / 16384.0);
     rsa = longint'($floor(131072.0 / $sqrt(x_a) + 0.5));
     rsb = longint'($floor(-65536.0 * $pow(x_b, -1.5) * (2.0 ** o) * (t2 - 7.5) / 16384.0 + 0.5));
-    y1 = rsa + rsb;
+    y1 = rsa + rsb + y1_offset;
     u_r = int'(clamp_unit(rne_shift(a * y1, 17 + e)));
     u_i = int'(clamp_unit(rne_shift(b * y1, 17 + e)));
     region = 64 * e + 32 * o + t0;
+    index_a = 1024 * o + 32 * t0 + t1;
+    index_b = 512 * o + 16 * t0 + t2;
     return 1;
   endfunction
 
@@ -373,6 +387,8 @@ module tb_wiener;
     bit pending_valid[$];
     int cases_reference[$];  // u_i << 16 | u_r from the reference, or -1
     int pending_reference[$];
+    bit cases_sweep[$];
+    bit pending_sweep[$];
     int magnitudes[$];
     int boundary_a[$];
     int boundary_b[$];
@@ -444,7 +460,10 @@ module tb_wiener;
       cases_unit.push_back(1'b0);
     end
 
-    foreach (cases_a[index]) cases_reference.push_back(-1);
+    foreach (cases_a[index]) begin
+      cases_reference.push_back(-1);
+      cases_sweep.push_back(1'b0);
+    end
 
     // REFERENCE VECTORS
     begin
@@ -461,6 +480,7 @@ module tb_wiener;
           cases_b.push_back($signed(b0));
           cases_unit.push_back(1'b0);
           cases_reference.push_back({u_i, u_r});
+          cases_sweep.push_back(1'b0);
           norm_reference_cases++;
         end
         $fclose(fd);
@@ -468,11 +488,35 @@ module tb_wiener;
       end
     end
 
+    // TABLE SWEEP
+    begin
+      string path;
+      int fd;
+      logic [15:0] a0, b0, u_r, u_i;
+      if ($value$plusargs("sweep_vectors=%s", path)) begin
+        fd = $fopen(path, "r");
+        if (fd == 0) $fatal(1, "missing %s", path);
+        while ($fscanf(
+            fd, "%h %h %h %h", a0, b0, u_r, u_i
+        ) == 4) begin
+          cases_a.push_back($signed(a0));
+          cases_b.push_back($signed(b0));
+          cases_unit.push_back(1'b0);
+          cases_reference.push_back({u_i, u_r});
+          cases_sweep.push_back(1'b1);
+          norm_sweep_cases++;
+        end
+        $fclose(fd);
+        if (norm_sweep_cases == 0) fail($sformatf("no vectors in %s", path));
+      end
+    end
+
     // One case a cycle, then idle cycles until the last has left
     wait (rst_n);
     foreach (cases_a[index]) begin
       @(negedge clk);
-      norm_check_output(pending_a, pending_b, pending_unit, pending_valid, pending_reference);
+      norm_check_output(pending_a, pending_b, pending_unit, pending_valid, pending_reference,
+                        pending_sweep);
       norm_vhat = {cases_b[index][15:0], cases_a[index][15:0]};
       norm_unit = cases_unit[index];
       pending_a.push_back(cases_a[index]);
@@ -480,15 +524,18 @@ module tb_wiener;
       pending_unit.push_back(cases_unit[index]);
       pending_valid.push_back(1'b1);
       pending_reference.push_back(cases_reference[index]);
+      pending_sweep.push_back(cases_sweep[index]);
     end
     repeat (NORM_LATENCY + 1) begin
       @(negedge clk);
-      norm_check_output(pending_a, pending_b, pending_unit, pending_valid, pending_reference);
+      norm_check_output(pending_a, pending_b, pending_unit, pending_valid, pending_reference,
+                        pending_sweep);
       pending_a.push_back(0);
       pending_b.push_back(0);
       pending_unit.push_back(1'b0);
       pending_valid.push_back(1'b0);
       pending_reference.push_back(-1);
+      pending_sweep.push_back(1'b0);
     end
     foreach (pending_valid[index]) begin
       if (pending_valid[index]) fail("normalization cases left unchecked");
@@ -497,29 +544,53 @@ module tb_wiener;
       if (!norm_sections.exists(region))
         fail($sformatf("no normalization case in table region %0d", region));
     end
+    if (norm_sweep_cases != 0) begin
+      foreach (probed_a[index])
+      if (probed_a[index] != 2'b11)
+        fail($sformatf("RSA entry %0d not probed both ways by the sweep", index));
+      foreach (probed_b[index])
+      if (probed_b[index] != 2'b11)
+        fail($sformatf("RSB entry %0d not probed both ways by the sweep", index));
+    end
     norm_done = 1'b1;
   end
 
   // The case applied NORM_LATENCY negative edges ago shows at the output.
   task automatic norm_check_output(ref int pending_a[$], ref int pending_b[$],
                                    ref bit pending_unit[$], ref bit pending_valid[$],
-                                   ref int pending_reference[$]);
-    int a0, b0, u_r, u_i, region, seen_r, seen_i, reference;
+                                   ref int pending_reference[$], ref bit pending_sweep[$]);
+    int a0, b0, u_r, u_i, region, seen_r, seen_i, reference, index_a, index_b;
+    int moved_r, moved_i, moved_region, moved_a, moved_b;
     bit  general;
     bit  unit;
+    bit  sweep;
     real magnitude;
     if (pending_a.size() < NORM_LATENCY) return;
     a0 = pending_a.pop_front();
     b0 = pending_b.pop_front();
     unit = pending_unit.pop_front();
     reference = pending_reference.pop_front();
+    sweep = pending_sweep.pop_front();
     if (!pending_valid.pop_front()) return;
     if (unit) begin
       general = 1'b0;
       u_r = 16384;
       u_i = 0;
     end else begin
-      general = unit_model(a0, b0, u_r, u_i, region);
+      general = unit_model(a0, b0, 0, u_r, u_i, region, index_a, index_b);
+    end
+
+    // table entries this case would show one LSB off
+    if (sweep && general) begin
+      for (int direction = 0; direction < 2; direction++) begin
+        void'(unit_model(
+            a0, b0, direction == 0 ? 1 : -1, moved_r, moved_i, moved_region, moved_a, moved_b
+        ));
+        if (moved_r != u_r || moved_i != u_i) begin
+          probed_a[index_a][direction] = 1'b1;
+          probed_b[index_b][direction] = 1'b1;
+        end
+      end
     end
     seen_r = norm_u_real;
     seen_i = norm_u_real - norm_u_sum;
@@ -617,8 +688,8 @@ module tb_wiener;
     end
     $display("%0d beats, %0d zero-estimate pulses, %0d table accesses", received, pulses,
              table_accesses);
-    $display("%0d normalization cases, %0d of them from the reference", norm_checks,
-             norm_reference_cases);
+    $display("%0d normalization cases, %0d of them from the reference and %0d from its table sweep",
+             norm_checks, norm_reference_cases, norm_sweep_cases);
     $display("%0d passed, %0d failed", errors == 0 ? 1 : 0, errors == 0 ? 0 : 1);
     if (errors != 0) $fatal(1, "%0d errors in %0d checks", errors, checks);
     $finish;

@@ -456,6 +456,120 @@ def self_check(seed=1):
     return failed == 0
 
 
+# TABLE ENTRY SWEEP
+# y1 is one RSA entry plus one RSB entry, so an entry one LSB off moves y1
+# by one. A vector probes an entry in one direction when u changes with y1
+# moved that way. The sweep walks R' up through every bin of both octaves
+# and keeps the vectors that probe an entry in a direction not yet probed.
+
+def table_indices(reduced):
+    """RSA index (o, t0, t1) and RSB index (o, t0, t2) of R'."""
+    octave = 1 if reduced >= 1 << 29 else 0
+    t = reduced // (1 << (14 + octave)) - 16384
+    return (octave, t // 512, (t // 16) % 32), (octave, t // 512, t % 16)
+
+
+def normalize_parts(a0, b0):
+    """a, b, e and R' of step 3 for a0, b0 both nonzero."""
+    largest = max(abs(a0), abs(b0))
+    g = max(shift for shift in range(15) if (largest << shift) < (1 << 15))
+    a = a0 << g
+    b = b0 << g
+    radius = a * a + b * b
+    exponent = int(radius >= 1 << 30)
+    return a, b, exponent, radius >> (2 * exponent)
+
+
+def unit_from_root(a, b, exponent, y1):
+    return (clamp(rne(a * y1, 17 + exponent), -ONE, ONE), clamp(rne(b * y1, 17 + exponent), -ONE, ONE))
+
+
+def probes(a0, b0):
+    """Directions (+1, -1) in which this vector sees its two table entries."""
+    a, b, exponent, reduced = normalize_parts(a0, b0)
+    y1 = reciprocal_root(reduced)
+    u = unit_from_root(a, b, exponent, y1)
+    return [step for step in (1, -1) if unit_from_root(a, b, exponent, y1 + step) != u]
+
+
+def sweep_vectors(seed, tries=200):
+    rng = random.Random(seed)
+    wanted = {("a", o, t0, t1, step) for o in range(2) for t0 in range(32) for t1 in range(32) for step in (1, -1)}
+    wanted |= {("b", o, t0, t2, step) for o in range(2) for t0 in range(32) for t2 in range(16) for step in (1, -1)}
+    pairs = []
+    for octave in range(2):
+        width = 1 << (14 + octave)
+        for t in range(16384):
+            index_a, index_b = table_indices((1 << (28 + octave)) + t * width)
+            missing = {step for step in (1, -1)
+                       if ("a",) + index_a + (step,) in wanted or ("b",) + index_b + (step,) in wanted}
+            if not missing:
+                continue
+            low = (1 << (28 + octave)) + t * width
+            b_low = max(1, math.isqrt(max(0, low - (1 << 30))))
+            b_high = min((1 << 15) - 1, math.isqrt(low + width - 1 - (1 << 28)))
+            for _ in range(tries):
+                b = rng.randint(b_low, b_high)
+                a = math.isqrt(low - b * b - 1) + 1
+                if not (low <= a * a + b * b < low + width and (1 << 14) <= a < (1 << 15)):
+                    continue
+                if rng.random() < 0.5:
+                    a, b = b, a
+                a, b = a * rng.choice((-1, 1)), b * rng.choice((-1, 1))
+                seen = set(probes(a, b)) & missing
+                if seen:
+                    pairs.append((a, b))
+                    for step in seen:
+                        wanted.discard(("a",) + index_a + (step,))
+                        wanted.discard(("b",) + index_b + (step,))
+                    missing -= seen
+                if not missing:
+                    break
+    return pairs, sorted(wanted)
+
+
+def faulty_normalize(a0, b0, table, index, step):
+    """normalize with one table entry moved by step."""
+    a, b, exponent, reduced = normalize_parts(a0, b0)
+    index_a, index_b = table_indices(reduced)
+    y1 = reciprocal_root(reduced)
+    if (table == "a" and index_a == index) or (table == "b" and index_b == index):
+        y1 += step
+    return unit_from_root(a, b, exponent, y1)
+
+
+def sweep_check(pairs):
+    """Every entry of both tables, moved by one LSB either way, changes u for some vector; returns the faults missed."""
+    by_entry = {}
+    for a0, b0 in pairs:
+        if a0 == 0 or b0 == 0:
+            continue
+        index_a, index_b = table_indices(normalize_parts(a0, b0)[3])
+        by_entry.setdefault(("a", index_a), []).append((a0, b0))
+        by_entry.setdefault(("b", index_b), []).append((a0, b0))
+    missed = []
+    entries = [("a", (o, t0, t1)) for o in range(2) for t0 in range(32) for t1 in range(32)]
+    entries += [("b", (o, t0, t2)) for o in range(2) for t0 in range(32) for t2 in range(16)]
+    for table, index in entries:
+        for step in (1, -1):
+            if not any(faulty_normalize(a0, b0, table, index, step) != normalize(a0, b0)
+                       for a0, b0 in by_entry.get((table, index), [])):
+                missed.append((table, index, step))
+    return missed
+
+
+def write_sweep_vectors(path, seed):
+    """The sweep in the format of the normalization vectors; fails when a table fault would go unseen."""
+    pairs, unprobed = sweep_vectors(seed)
+    missed = sweep_check(pairs)
+    lines = []
+    for a0, b0 in pairs:
+        u_real, u_imag = normalize(a0, b0)
+        lines.append(" ".join(f"{to_unsigned(value, 16):04x}" for value in (a0, b0, u_real, u_imag)))
+    Path(path).write_text("\n".join(lines) + "\n")
+    return len(lines), unprobed, missed
+
+
 def write_norm_vectors(path, seed):
     """v^ and its u, one "a0 b0 u_r u_i" line each in 16-bit hex, for every table bin and random v^."""
     rng = random.Random(seed)
@@ -478,12 +592,19 @@ def main():
     parser.add_argument("--out", type=Path)
     parser.add_argument("--self-check", action="store_true", help="check the normalization and exit")
     parser.add_argument("--norm-vectors", type=Path, help="write normalization vectors to this file and exit")
+    parser.add_argument("--sweep-vectors", type=Path,
+                        help="write vectors that see a one-LSB error in every table entry to this file and exit")
     args = parser.parse_args()
     if args.self_check:
         return 0 if self_check(args.seed) else 1
     if args.norm_vectors is not None:
         print(f"{write_norm_vectors(args.norm_vectors, args.seed)} normalization vectors")
         return 0
+    if args.sweep_vectors is not None:
+        count, unprobed, missed = write_sweep_vectors(args.sweep_vectors, args.seed)
+        print(f"{count} table sweep vectors, {len(unprobed)} entry directions unprobed, "
+              f"{len(missed)} one-LSB table faults unseen {missed[:4]}")
+        return 0 if not unprobed and not missed else 1
     if args.out is None:
         parser.error("--out is required")
     args.out.mkdir(parents=True, exist_ok=True)

@@ -83,6 +83,8 @@ SCENARIOS = [
     "reset_modes",
     "pstrb",
     "capture_cut",
+    "capture_stall",
+    "soak",
 ]
 
 LAG_SPAN = 250
@@ -1367,6 +1369,167 @@ def scenario_capture_cut(b, ctx, count):
     finish(b)
 
 
+def scenario_capture_stall(b, ctx, count):
+    """A chain of cut segments under a held sink, so that the held start beat waits past the last intensity."""
+    modes = ctx.modes
+    prologue(b, ctx, modes)
+    cuts = max(12, count - 1)
+    segs = ctx.tile(modes, cuts + 1)
+    b.comment("the sink is held, so admissions stop once the buffers are full")
+    b.commands.append("sink_hold 1")
+    b.write(REG_CAPTURE, 1)
+    b.capture_armed = True
+    b.read(REG_STATUS, ST_CAPTURE_ARMED, ST_CAPTURE_ARMED | ST_CAPTURE_BUSY)
+    # Every segment but the last is cut by the next start. The capture passes
+    # along the cut segments that were admitted, and the start beat held
+    # behind the last of them waits for a store slot, so that segment's last
+    # intensity comes first and CAPTURE_BUSY clears while ARMED stays set.
+    for seg in segs[:cuts]:
+        b.send(seg, nsym=int(ctx.data_rng.integers(1, 512)) * 4)
+    b.send(segs[cuts])
+    b.unadmitted = None
+    b.comment("busy from the first admission")
+    b.commands.append("wait_sent 0 4")
+    b.read(REG_STATUS, ST_CAPTURE_ARMED | ST_CAPTURE_BUSY, ST_CAPTURE_ARMED | ST_CAPTURE_BUSY)
+    b.commands.append("cycles %d" % (cuts * 1280))
+    b.comment("between the last intensity of the cut segment and the next admission")
+    b.read(REG_STATUS, ST_CAPTURE_ARMED, ST_CAPTURE_ARMED | ST_CAPTURE_BUSY)
+    b.read(CAP_INT_BASE, 0, 0xFFFFFFFF, 1)
+    b.read(CAP_EST_BASE + 4, 0, 0xFFFFFFFF, 1)
+    b.write(REG_CAPTURE, 1)
+    b.read(REG_STATUS, ST_CAPTURE_ARMED, ST_CAPTURE_ARMED | ST_CAPTURE_BUSY)
+    b.comment("the sink is released and the last segment is captured")
+    b.commands.append("sink_hold 0")
+    b.wait_done()
+    b.commands.append("cycles 64")
+    assert b.events & EV_CAPTURE_DONE and b.events & EV_FRAME_SHORT
+    assert [segment["captured"] for segment in b.segments] == [False] * cuts + [True]
+    b.check_events()
+    b.read(REG_STATUS, 0, ST_CAPTURE_ARMED | ST_CAPTURE_BUSY)
+    b.commands.append("capture_check")
+    finish(b)
+
+
+def soak_modes(rng):
+    """Random modes, most of them with a window that is legal for a pilot phase below P."""
+    period = int(rng.choice([16, 32]))
+    nd = int(rng.choice([3, 5]))
+    stage1 = int(rng.random() < 0.8)
+    stage2 = int(rng.random() < 0.8)
+    if rng.random() < 0.75:
+        start, span = window_for(period, nd, stage1, stage2)
+        length = int(rng.integers(1, span // 4 + 1)) * 4
+        start += int(rng.integers(0, (span - length) // 4 + 1)) * 4
+    else:
+        length = int(rng.integers(1, 388)) * 4
+        start = int(rng.integers(0, 2048 - length + 1))
+    return Modes(s1=stage1, s2=stage2, nsub=int(rng.integers(0, 4)), p32=int(period == 32), nd5=int(nd == 5), start=start, length=length)
+
+
+def shadow_writes(b, rng, c_words, d_words, pilot_words):
+    """Writes the shadow bank where it differs from these words, with no wait for the datapath."""
+    bank = b.banks[1 - b.active]
+    for index in np.flatnonzero(~bank.known_c | (bank.c != c_words)):
+        b.write(C_BASE + 4 * int(index), int(c_words[index]))
+    bank.c[:] = c_words
+    bank.known_c[:] = True
+    d_index = np.arange(16384).reshape(32, 8, 8, 8)[:, :, :, :5].reshape(-1)
+    for index in d_index[~bank.known_d[d_index] | (bank.d[d_index] != d_words[d_index])]:
+        upper = int(rng.integers(1, 1 << 16)) << 16 if rng.random() < 0.1 else 0
+        b.write(D_BASE + 4 * int(index), int(d_words[index]) | upper)
+    bank.d[d_index] = d_words[d_index]
+    bank.known_d[d_index] = True
+    for index in np.flatnonzero(~bank.known_pilot | (bank.pilot != pilot_words)):
+        b.write(P_BASE + 4 * int(index), int(pilot_words[index]))
+    bank.pilot[:] = pilot_words
+    bank.known_pilot[:] = True
+
+
+def perturbed(rng, words, count, spread, fields):
+    """A copy of table words with count entries moved by up to spread in each 16-bit field."""
+    words = np.asarray(words, dtype=np.int64).copy()
+    for index in rng.choice(len(words), count, replace=False):
+        word = 0
+        for field_number in range(fields):
+            value = fixed_model.to_signed((int(words[index]) >> (16 * field_number)) & 0xFFFF, 16)
+            value = int(np.clip(value + int(rng.integers(-spread, spread + 1)), -32768, 32767))
+            word |= int(to_unsigned(value, 16)) << (16 * field_number)
+        words[index] = word
+    return words
+
+
+def scenario_soak(b, ctx, count):
+    """Cut segments, orphans, idle gaps, mode changes, shadow table writes and bank swaps while data flows."""
+    rng = ctx.data_rng
+    prologue(b, ctx, ctx.modes)
+    c_words = modified_c(ctx.c_words)
+    d_words = np.asarray(ctx.d_words, dtype=np.int64) & 0xFFFF
+    pilot_words = np.asarray(ctx.pilot_words, dtype=np.int64) & 0xFFFF
+    d_slots = np.arange(16384).reshape(32, 8, 8, 8)[:, :, :, :5].reshape(-1)
+    sent = 0
+    epoch = 0
+    idle = False
+
+    def send_some(number, end_full):
+        nonlocal sent, idle
+        for index in range(number):
+            # a pending swap brings modes of its own
+            swap = b.pending is not None and b.pending[1]
+            if b.pending is None:
+                b.apply(soak_modes(rng))
+            modes = b.pending[0]
+            phase = int(rng.integers(0, 32 if rng.random() < 0.15 else modes.period))
+            nsym = NFFT if rng.random() < 0.7 else int(rng.integers(2, 512)) * 4
+            # a cut segment ends only at the next start, so a batch before a drain ends with a whole one
+            if end_full and index == number - 1:
+                nsym = NFFT
+            after_cut = b.open_short
+            b.send(ctx.single(modes, phase), nsym=nsym)
+            sent += 1
+            if after_cut:
+                # A start beat that cuts a segment is taken at once but admitted
+                # only after the padding, so the next commit waits for its second beat.
+                b.commands.append("wait_sent %d %d" % (len(b.segments) - 1, 2 * b.lanes))
+                b.unadmitted = None
+            if swap and not idle:
+                # The segment before the swap ended its input just now, so it
+                # cannot have left stage 2 and the bank given up is busy.
+                b.settle_admission()
+                b.read(REG_STATUS, ST_SHADOW_BUSY, ST_SHADOW_BUSY | ST_SWAP_PENDING | ST_COMMIT_PENDING)
+                b.write(D_BASE + 4 * int(rng.choice(d_slots)), 0x1234, 1)
+            if nsym == NFFT and rng.random() < 0.2:
+                b.orphan(int(rng.integers(1, 6)))
+            idle = rng.random() < 0.3
+            if idle:
+                b.commands.append("cycles %d" % int(rng.integers(20, 1500)))
+
+    while sent < count:
+        b.comment("epoch %d: segments on the active bank while the shadow bank is written" % epoch)
+        send_some(int(rng.integers(1, 3)), False)
+        shadow_writes(b, rng, c_words, d_words, pilot_words)
+        b.verify_shadow(3)
+        b.comment("swap with new modes while the segments flow")
+        b.stage(soak_modes(rng))
+        b.commit(swap=True, expect_error=False)
+        b.read(REG_STATUS, ST_SWAP_PENDING | ST_COMMIT_PENDING, ST_SWAP_PENDING | ST_COMMIT_PENDING)
+        b.write(C_BASE + 4 * int(rng.integers(0, 16384)), 0x5A5A5A5A, 1)
+        send_some(int(rng.integers(2, 4)), True)
+        # The bank given up holds segments until they leave stage 2, and
+        # SHADOW_BUSY refuses table access until then.
+        b.wait_done()
+        b.check_events()
+        b.check_status()
+        # The next words change part of what the shadow bank holds
+        shadow = b.banks[1 - b.active]
+        c_words = perturbed(rng, shadow.c, 48, 300, 2)
+        d_words = shadow.d.copy()
+        d_words[d_slots] = perturbed(rng, d_words[d_slots], 48, 2000, 1)
+        pilot_words = shadow.pilot.copy()
+        pilot_words[rng.choice(256, 4, replace=False)] = rng.integers(0, 1 << 16, 4)
+        epoch += 1
+    finish(b)
+
+
 BUILDERS = {
     "default": scenario_default,
     "stage1_only": lambda b, ctx, n: scenario_stages(b, ctx, n, 1, 0),
@@ -1392,6 +1555,8 @@ BUILDERS = {
     "reset_modes": scenario_reset_modes,
     "pstrb": scenario_pstrb,
     "capture_cut": scenario_capture_cut,
+    "capture_stall": scenario_capture_stall,
+    "soak": scenario_soak,
 }
 
 

@@ -1468,52 +1468,54 @@ def scenario_soak(b, ctx, count):
     d_slots = np.arange(16384).reshape(32, 8, 8, 8)[:, :, :, :5].reshape(-1)
     sent = 0
     epoch = 0
-    idle = False
+    streaming = False  # the last segment was sent with no pause after it
 
-    def send_some(number, end_full):
-        nonlocal sent, idle
-        for index in range(number):
-            # a pending swap brings modes of its own
-            swap = b.pending is not None and b.pending[1]
-            if b.pending is None:
-                b.apply(soak_modes(rng))
-            modes = b.pending[0]
-            phase = int(rng.integers(0, 32 if rng.random() < 0.15 else modes.period))
-            nsym = NFFT if rng.random() < 0.7 else int(rng.integers(2, 512)) * 4
-            # a cut segment ends only at the next start, so a batch before a drain ends with a whole one
-            if end_full and index == number - 1:
-                nsym = NFFT
-            after_cut = b.open_short
-            b.send(ctx.single(modes, phase), nsym=nsym)
-            sent += 1
-            if after_cut:
-                # A start beat that cuts a segment is taken at once but admitted
-                # only after the padding, so the next commit waits for its second beat.
-                b.commands.append("wait_sent %d %d" % (len(b.segments) - 1, 2 * b.lanes))
-                b.unadmitted = None
-            if swap and not idle:
-                # The segment before the swap ended its input just now, so it
-                # cannot have left stage 2 and the bank given up is busy.
-                b.settle_admission()
-                b.read(REG_STATUS, ST_SHADOW_BUSY, ST_SHADOW_BUSY | ST_SWAP_PENDING | ST_COMMIT_PENDING)
-                b.write(D_BASE + 4 * int(rng.choice(d_slots)), 0x1234, 1)
+    def send_one(whole=False, pause=True):
+        nonlocal sent, streaming
+        # a pending swap brings modes of its own
+        swap = b.pending is not None and b.pending[1]
+        if b.pending is None:
+            b.apply(soak_modes(rng))
+        modes = b.pending[0]
+        phase = int(rng.integers(0, 32 if rng.random() < 0.15 else modes.period))
+        nsym = NFFT if whole or rng.random() < 0.7 else int(rng.integers(2, 512)) * 4
+        after_cut = b.open_short
+        b.send(ctx.single(modes, phase), nsym=nsym)
+        sent += 1
+        if after_cut:
+            # A start beat that cuts a segment is taken at once but admitted
+            # only after the padding, so the next commit waits for its second beat.
+            b.commands.append("wait_sent %d %d" % (len(b.segments) - 1, 2 * b.lanes))
+            b.unadmitted = None
+        if swap and streaming:
+            # The segment before the swap ended its input just now, so it
+            # cannot have left stage 2 and the bank given up is busy.
+            b.settle_admission()
+            b.read(REG_STATUS, ST_SHADOW_BUSY, ST_SHADOW_BUSY | ST_SWAP_PENDING | ST_COMMIT_PENDING)
+            b.write(D_BASE + 4 * int(rng.choice(d_slots)), 0x1234, 1)
+        streaming = not pause
+        if pause:
             if nsym == NFFT and rng.random() < 0.2:
                 b.orphan(int(rng.integers(1, 6)))
-            idle = rng.random() < 0.3
-            if idle:
+            if rng.random() < 0.3:
                 b.commands.append("cycles %d" % int(rng.integers(20, 1500)))
 
     while sent < count:
         b.comment("epoch %d: segments on the active bank while the shadow bank is written" % epoch)
-        send_some(int(rng.integers(1, 3)), False)
+        for _ in range(int(rng.integers(1, 3))):
+            send_one()
         shadow_writes(b, rng, c_words, d_words, pilot_words)
         b.verify_shadow(3)
-        b.comment("swap with new modes while the segments flow")
+        b.comment("the last segment on this bank, and a swap with new modes while it streams")
+        send_one(pause=False)
         b.stage(soak_modes(rng))
         b.commit(swap=True, expect_error=False)
         b.read(REG_STATUS, ST_SWAP_PENDING | ST_COMMIT_PENDING, ST_SWAP_PENDING | ST_COMMIT_PENDING)
         b.write(C_BASE + 4 * int(rng.integers(0, 16384)), 0x5A5A5A5A, 1)
-        send_some(int(rng.integers(2, 4)), True)
+        # a cut segment ends only at the next start, so the batch before the drain ends with a whole one
+        number = int(rng.integers(2, 4))
+        for index in range(number):
+            send_one(whole=index == number - 1)
         # The bank given up holds segments until they leave stage 2, and
         # SHADOW_BUSY refuses table access until then.
         b.wait_done()
@@ -1528,7 +1530,6 @@ def scenario_soak(b, ctx, count):
         pilot_words[rng.choice(256, 4, replace=False)] = rng.integers(0, 1 << 16, 4)
         epoch += 1
     finish(b)
-
 
 BUILDERS = {
     "default": scenario_default,

@@ -269,13 +269,13 @@ module tb_wiener;
 
   // NORMALIZATION CASES
   // A normalizer of its own takes one estimate a cycle: directed cases,
-  // random ones, then the reference's vectors when +norm_vectors names
-  // them and its table sweep when +sweep_vectors does. Every result is
-  // checked against the steps of the specification computed here, with the
-  // two tables from their formulas in floating point, and a reference
-  // vector against its own u as well. A sweep case also marks the table
-  // entries it reads when this model's u moves with y1 one LSB up or down,
-  // and every entry of RSA and RSB must be marked both ways.
+  // random ones, the reference's vectors when +norm_vectors names them, and
+  // the reference's table sweep from +sweep_vectors. Every result is checked
+  // against the steps of the specification computed here, with the two
+  // tables from their formulas in floating point, and a reference vector
+  // against its own u as well. A sweep case also marks the table entries it
+  // reads when this model's u moves with y1 one LSB up or down, and every
+  // entry of RSA and RSB must be marked both ways.
   localparam integer NORM_LATENCY = 10;
   localparam real MAGNITUDE_BOUND = 7.0e-5;
   localparam integer RANDOM_NORM_CASES = 20000;
@@ -508,6 +508,8 @@ module tb_wiener;
         end
         $fclose(fd);
         if (norm_sweep_cases == 0) fail($sformatf("no vectors in %s", path));
+      end else begin
+        fail("missing +sweep_vectors");
       end
     end
 
@@ -544,14 +546,12 @@ module tb_wiener;
       if (!norm_sections.exists(region))
         fail($sformatf("no normalization case in table region %0d", region));
     end
-    if (norm_sweep_cases != 0) begin
-      foreach (probed_a[index])
-      if (probed_a[index] != 2'b11)
-        fail($sformatf("RSA entry %0d not probed both ways by the sweep", index));
-      foreach (probed_b[index])
-      if (probed_b[index] != 2'b11)
-        fail($sformatf("RSB entry %0d not probed both ways by the sweep", index));
-    end
+    foreach (probed_a[index])
+    if (probed_a[index] != 2'b11)
+      fail($sformatf("RSA entry %0d not probed both ways by the sweep", index));
+    foreach (probed_b[index])
+    if (probed_b[index] != 2'b11)
+      fail($sformatf("RSB entry %0d not probed both ways by the sweep", index));
     norm_done = 1'b1;
   end
 

@@ -559,7 +559,7 @@ def sweep_check(pairs):
 
 
 def write_sweep_vectors(path, seed):
-    """The sweep in the format of the normalization vectors; fails when a table fault would go unseen."""
+    """The sweep in the format of the normalization vectors, with the entry directions and faults it misses."""
     pairs, unprobed = sweep_vectors(seed)
     missed = sweep_check(pairs)
     lines = []

@@ -1504,6 +1504,9 @@ def scenario_soak(b, ctx, count):
         b.comment("epoch %d: segments on the active bank while the shadow bank is written" % epoch)
         for _ in range(int(rng.integers(1, 3))):
             send_one()
+        # SWAP_PENDING refuses table access until the segment that takes the
+        # swap is admitted, and the first one after the prologue takes one
+        b.settle_admission()
         shadow_writes(b, rng, c_words, d_words, pilot_words)
         b.verify_shadow(3)
         b.comment("the last segment on this bank, and a swap with new modes while it streams")

@@ -1391,7 +1391,7 @@ def scenario_capture_stall(b, ctx, count):
     b.comment("busy from the first admission")
     b.commands.append("wait_sent 0 4")
     b.read(REG_STATUS, ST_CAPTURE_ARMED | ST_CAPTURE_BUSY, ST_CAPTURE_ARMED | ST_CAPTURE_BUSY)
-    b.commands.append("cycles %d" % (cuts * 1280))
+    b.commands.append("cycles %d" % (cuts * (NFFT // b.lanes) * 5 // 2))
     b.comment("between the last intensity of the cut segment and the next admission")
     b.read(REG_STATUS, ST_CAPTURE_ARMED, ST_CAPTURE_ARMED | ST_CAPTURE_BUSY)
     b.read(CAP_INT_BASE, 0, 0xFFFFFFFF, 1)

@@ -256,9 +256,7 @@ The list is ``dv/tests/tests.txt``. ``make test`` runs all of it, and
        CAPTURE_ARMED and CAPTURE_BUSY before the cut, between the cut and
        the next admission (both set, a capture read refused) and after it,
        and the capture of the next segment; stages bypassed so that the
-       estimates follow the input. The case where the next admission comes
-       only after the cut segment's last intensity, which clears
-       CAPTURE_BUSY for a while, is not reached
+       estimates follow the input
    * - back_to_back_stall, phases_stall, random_modes (seeds 37, 38),
        reset_mid (seed 36)
      - the same scenarios under random and long sink stalls and input gaps
@@ -266,6 +264,19 @@ The list is ``dv/tests/tests.txt``. ``make test`` runs all of it, and
      - smoke, Wiener, short segments, reset, capture, registers, interrupt,
        mode change, window sweep, resets on each side, strobes and the cut
        capture at LANES 1
+   * - capture_stall
+     - an armed capture over twelve segments, each cut short by the next
+       start, while the sink is held: CAPTURE_BUSY set from the first
+       admission, then CAPTURE_ARMED set and CAPTURE_BUSY clear while the
+       start beat held behind the last admitted segment waits for a store
+       slot, with capture reads refused and a second ARM ignored; after the
+       release the closing whole segment is captured with CAPTURE_DONE
+   * - soak (seeds 59, 60)
+     - random modes committed between segments, cut segments, orphan beats,
+       idle gaps, random and long sink stalls, the shadow bank written while
+       segments flow and a swap committed while the last segment on the old
+       bank streams; table access refused while the swap is pending and while
+       the bank given up still holds segments
    * - back_to_back_lanes1
      - 24 segments without gaps at LANES 1, 2,048-cycle admission interval,
        SNR

@@ -69,42 +69,32 @@ module bcpr_int_fft_formal (
   );
 
   // SEGMENT TIMERS
-  // Last beats are at least one block apart, so this many timers cover
-  // every segment in flight.
+  // Cycles since the last beat of each block still in the core, oldest
+  // first. Last beats are at least a block apart, so this many cover every
+  // block in flight.
   localparam integer TIMERS = LATENCY / BEATS + 2;
-  localparam integer TIMER_SEL_W = $clog2(TIMERS);
+  localparam integer COUNT_W = $clog2(TIMERS + 1);
 
-  logic                     past_valid_reg = 1'b0;
-  logic   [           10:0] timer_reg             [0:TIMERS-1];
-  logic   [     TIMERS-1:0] timer_on_reg;
-  logic   [TIMER_SEL_W-1:0] timer_next_reg;
-  logic   [     TIMERS-1:0] due;
+  logic                 past_valid_reg = 1'b0;
+  logic   [       10:0] age_reg                                       [0:TIMERS-1];
+  logic   [COUNT_W-1:0] count_reg;
 
-  integer                   timer;
-  always @(*) begin
-    for (timer = 0; timer < TIMERS; timer = timer + 1) begin
-      due[timer] = timer_on_reg[timer] && (timer_reg[timer] == LATENCY);
-    end
-  end
+  wire                  due = count_reg != 0 && age_reg[0] == LATENCY;
 
+  integer               timer;
   always @(posedge clk) begin
     past_valid_reg <= 1'b1;
     if (!rst_n) begin
-      beat_reg       <= 9'd0;
-      timer_on_reg   <= {TIMERS{1'b0}};
-      timer_next_reg <= {TIMER_SEL_W{1'b0}};
+      beat_reg  <= 9'd0;
+      count_reg <= {COUNT_W{1'b0}};
     end else begin
       if (fft_in_valid) beat_reg <= fft_in_last ? 9'd0 : beat_reg + 9'd1;
       for (timer = 0; timer < TIMERS; timer = timer + 1) begin
-        if (timer_on_reg[timer]) timer_reg[timer] <= timer_reg[timer] + 11'd1;
-        if (due[timer]) timer_on_reg[timer] <= 1'b0;
+        if (due && timer < TIMERS - 1) age_reg[timer] <= age_reg[timer+1] + 11'd1;
+        else age_reg[timer] <= age_reg[timer] + 11'd1;
       end
-      if (fft_in_last) begin
-        timer_reg[timer_next_reg] <= 11'd1;
-        timer_on_reg[timer_next_reg] <= 1'b1;
-        timer_next_reg <= (timer_next_reg == TIMERS - 1) ? {TIMER_SEL_W{1'b0}} :
-            timer_next_reg + 1'b1;
-      end
+      if (fft_in_last) age_reg[count_reg-COUNT_W'(due)] <= 11'd1;
+      count_reg <= count_reg + fft_in_last - due;
     end
   end
 
@@ -118,8 +108,64 @@ module bcpr_int_fft_formal (
   always @(posedge clk) begin
     if (past_valid_reg && rst_n) begin
       // The last bin leaves exactly LATENCY cycles after the last beat
-      a_last_bin_latency : assert (bin_last == (|due));
-      a_timer_free : assert (!(fft_in_last && timer_on_reg[timer_next_reg]));
+      a_last_bin_latency : assert (bin_last == due);
+      if (count_reg != 0) a_oldest : assert (age_reg[0] <= LATENCY);
+    end
+  end
+
+  // INDUCTION HELPERS
+  // Block positions agree along the chain: each delay-feedback stage counts
+  // its input beats and its output operands, the stage control holds the
+  // differences of a group until its drain, and a stage's output count leads
+  // the next stage's input count by the operands in its pipeline.
+  localparam integer SDF_STAGES = `BCPR_LOG2_NFFT - 2;
+  localparam integer BEAT_W = `BCPR_LOG2_NFFT - 2;
+
+  wire [BEAT_W-1:0] core_in_beat = BEAT_W'(beat_reg) - BEAT_W'(dut.in_valid_reg) -
+      BEAT_W'(dut.square_valid_reg) - BEAT_W'(dut.int_valid);
+  wire [BEAT_W-1:0] stage_in_beat[0:SDF_STAGES-1];
+  wire [BEAT_W-1:0] stage_out_beat[0:SDF_STAGES-1];
+  wire [BEAT_W-1:0] stage_drain[0:SDF_STAGES-1];
+  wire [BEAT_W-1:0] stage_in_flight[0:SDF_STAGES-1];
+
+  genvar stage;
+  generate
+    for (stage = 0; stage < SDF_STAGES; stage = stage + 1) begin : g_stage_view
+      assign stage_in_beat[stage] = dut.u_fft0.g_stage[stage].g_sdf.u_stage.u_ctrl.beat_reg;
+      assign stage_out_beat[stage] = dut.u_fft0.g_stage[stage].g_sdf.u_stage.u_ctrl.out_beat_reg;
+      assign stage_drain[stage] =
+          BEAT_W'(dut.u_fft0.g_stage[stage].g_sdf.u_stage.u_ctrl.drain_count_reg);
+      assign stage_in_flight[stage] = BEAT_W'($countones(
+          dut.u_fft0.g_stage[stage].g_sdf.u_stage.valid_pipe_reg
+      ));
+    end
+  endgenerate
+
+  integer view;
+  always @(posedge clk) begin
+    if (past_valid_reg && rst_n) begin
+      assert (beat_reg < BEATS);
+      assert (stage_in_beat[0] == core_in_beat);
+      for (view = 0; view < SDF_STAGES; view = view + 1) begin
+        // In the first half of a group the previous group's differences
+        // drain, and in the second half every beat sends out a sum.
+        if ((stage_in_beat[view] & BEAT_W'(BEATS >> view >> 1)) == 0) begin
+          assert (stage_out_beat[view] == (stage_in_beat[view] & ~BEAT_W'((BEATS >> view) - 1)) -
+                  stage_drain[view]);
+          assert (stage_drain[view] + (stage_in_beat[view] & BEAT_W'((BEATS >> view >> 1) - 1)) <=
+                  BEAT_W'(BEATS >> view >> 1));
+        end else begin
+          assert (stage_drain[view] == 0);
+          assert (stage_out_beat[view] == stage_in_beat[view] - BEAT_W'(BEATS >> view >> 1));
+        end
+        if (view < SDF_STAGES - 1) begin
+          assert (stage_in_beat[view+1] == stage_out_beat[view] - stage_in_flight[view]);
+        end
+      end
+      assert (count_reg < TIMERS);
+      for (view = 0; view < TIMERS - 1; view = view + 1) begin
+        if (view + 1 < count_reg) assert (age_reg[view] >= age_reg[view+1] + BEATS);
+      end
     end
   end
 

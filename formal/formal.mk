@@ -5,10 +5,15 @@ FORMAL_JOBS := \
   regs.prove regs.cover \
   out.credit out.watch out.drain out.cover \
   seg_buf.prove seg_buf.cover \
-  int_fft.bmc \
+  int_fft.prove int_fft.cover \
   latency_out.bmc latency_out.cover \
   latency_seg_buf.bmc latency_seg_buf.cover \
-  latency_theta.bmc latency_theta.cover
+  latency_theta.bmc latency_theta.cover \
+  latency_fd_mimo.issue latency_fd_mimo.done latency_fd_mimo.cover \
+  latency_pilot.prove latency_pilot.cover \
+  latency_wiener.prove latency_wiener.cover \
+  latency_waits.feed_slack latency_waits.stage2 latency_waits.cover \
+  latency_waits.feed
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
 

@@ -76,14 +76,13 @@ module bcpr_pilot_latency_formal (
   );
 
   // SEGMENT FIELDS AT THE FIRST Y BEAT
-  wire [10:0] desc_start = y_desc[`BCPR_D_START];
-  wire [10:0] desc_length = y_desc[`BCPR_D_LEN];
-  wire [10:0] desc_last = y_desc[`BCPR_D_LAST];
-  wire [11:0] window_end = {1'b0, desc_start} + {1'b0, desc_length} - 12'd1;  // s + W - 1
-  wire [BEAT_W-1:0] first_beat = y_index[10:LANE_BITS];
+  wire  [10:0] desc_start = y_desc[`BCPR_D_START];
+  wire  [10:0] desc_length = y_desc[`BCPR_D_LEN];
+  wire  [10:0] desc_last = y_desc[`BCPR_D_LAST];
+  wire  [11:0] window_end = {1'b0, desc_start} + {1'b0, desc_length} - 12'd1;  // s + W - 1
 
   // Y delay in beats: (N'_d + 1) P - P/2 symbols over LANES
-  logic [4:0] delay_beats;
+  logic [ 4:0] delay_beats;
 
   always @(*) begin
     case ({

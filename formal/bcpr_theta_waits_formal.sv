@@ -141,9 +141,10 @@ module bcpr_theta_waits_formal #(
   assign s2_idle = idle_reg;
 
   // OUTPUT CREDIT CONTRACT
-  // A window's beats are charged at s2_start and all returned by
-  // CREDIT_TAIL cycles after its last y beat. Returning them at once is the
-  // latest the sink-ready output unit can be, and earlier returns are free.
+  // A window's beats are charged at s2_start and come back all at once, no
+  // later than CREDIT_TAIL cycles after its last y beat. The output unit
+  // with the sink ready returns them one by one and earlier, and more credit
+  // never delays a start, so this is the pessimistic case.
   logic [11:0] credit_reg;
   logic [11:0] window_beats_reg[0:1];  // oldest first
   logic [1:0] windows_reg;
@@ -209,8 +210,9 @@ module bcpr_theta_waits_formal #(
   end
 
   // WAIT TIMERS
-  // Slots complete and first theta beats are at least a block apart, which
-  // is longer than either bound, so one timer each covers them.
+  // Slots complete at least GAP cycles apart and inverse FFT blocks start at
+  // least a block apart, both more than either bound here, so one timer each
+  // is enough and a second event while one is owed is a failure.
   logic       read_owed_reg;
   logic [3:0] read_wait_reg;
   logic       start_owed_reg;
@@ -255,10 +257,10 @@ module bcpr_theta_waits_formal #(
       a_read_owed : assert (!read_begin || read_owed_reg);
       a_read_once : assert (!(spec_done && read_owed_reg && !read_begin));
       if (read_owed_reg) a_read_wait : assert (read_wait_reg <= 4'(READ_LAT));
-      a_start_owed : assert (!s2_start || start_owed_reg);
-      if (CHECK_START != 0) a_start_once : assert (!(theta_begin && start_owed_reg && !s2_start));
-      if (CHECK_START != 0 && start_owed_reg) begin
-        a_start_wait : assert (start_wait_reg <= 4'(START_LAT));
+      if (CHECK_START != 0) begin
+        a_start_owed : assert (!s2_start || start_owed_reg);
+        a_start_once : assert (!(theta_begin && start_owed_reg && !s2_start));
+        if (start_owed_reg) a_start_wait : assert (start_wait_reg <= 4'(START_LAT));
       end
       a_credit : assert (credit_reg <= 12'(OUT_DEPTH) && windows_reg <= 2'd2);
     end

@@ -11,7 +11,10 @@
 # so the read start slips by one cycle per segment. The same holds at every
 # length, 513 cycles a block at full size.
 # feed_slack: the same with slots at least 9 cycles apart (a block and one
-# cycle, 513 at full size). Bounded to depth 45, five segments.
+# cycle, 513 at full size). Bounded to depth 45, five segments. At this
+# length stage 2 takes 13 cycles for a one-beat segment, more than the 9
+# between slots, so over many more segments the theta FIFO would fill. Five
+# segments cannot fill it, and at full size stage 2 is the faster side.
 # stage2: FFT length 16 (4 beats a block), spans and windows up to a block,
 # s2_idle back 2 cycles after the last y beat and the credit 1 cycle after,
 # slots at least 16 cycles apart. Stage 2 is held for 9 + span +

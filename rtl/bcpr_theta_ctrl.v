@@ -121,7 +121,12 @@ module bcpr_theta_ctrl #(
   reg  [            1:0] head_slot_reg;
   reg                    room_ok_reg;
   reg  [     FREE_W-1:0] free_reg;
-  wire                   ifft_start = room_ok_reg && !spec_rd_en;
+
+  // A read may start in the cycle of the previous read's last address, so
+  // back-to-back slots are read one every N / LANES cycles, the admission
+  // interval.
+  wire                   spec_read_last = spec_rd_en && (spec_rd_addr == {BEAT_ADDR_W{1'b1}});
+  wire                   ifft_start = room_ok_reg && (!spec_rd_en || spec_read_last);
 
   always @(posedge clk) begin
     head_last_beat_reg <= queue_last_beat[ifft_ptr_reg[QUEUE_ADDR_W-1:0]];
@@ -152,8 +157,6 @@ module bcpr_theta_ctrl #(
   end
 
   // SPECTRUM READ
-  wire spec_read_last = spec_rd_en && (spec_rd_addr == {BEAT_ADDR_W{1'b1}});
-
   always @(posedge clk) begin
     if (!rst_n) begin
       spec_rd_en   <= 1'b0;

@@ -156,8 +156,10 @@ module bcpr_fd_mimo #(
   );
 
   // MIMO LANES
-  // At LANES 1 a pair takes two cycles. The C row is read once and held at
-  // the RAM output, and each cycle uses the half for its two outputs.
+  // At LANES 1 a pair takes two cycles and the C row is read once. The first
+  // cycle uses the low half straight from the RAM and keeps the high half for
+  // the second cycle, because the RAM output is not held once its read cycle
+  // has passed.
   wire [PAIRS*2*BIN_W-1:0] write_bin;
   wire [  PAIRS*2*Y_W-1:0] write_data;
   wire                     write_en;
@@ -184,8 +186,15 @@ module bcpr_fd_mimo #(
         assign mac_row = c_row[lane*ROW_W+:ROW_W];
       end else begin : g_half_row
         wire mac_half = control_pipe_reg[AT_MAC][CTL_HALF];
+        reg [MAC_ROW_W-1:0] high_half_reg;
 
-        assign mac_row = mac_half ? c_row[ROW_W-1:MAC_ROW_W] : c_row[MAC_ROW_W-1:0];
+        always @(posedge clk) begin
+          if (valid_pipe_reg[AT_MAC] && !mac_half) begin
+            high_half_reg <= c_row[ROW_W-1:MAC_ROW_W];
+          end
+        end
+
+        assign mac_row = mac_half ? high_half_reg : c_row[MAC_ROW_W-1:0];
       end
 
       bcpr_fd_unpack u_unpack (

@@ -17,6 +17,7 @@ module bcpr_pilot_delay #(
 
   reg  [ ADDR_W-1:0] count_reg;
   reg  [  WIDTH-1:0] hold_reg;
+  reg  [  WIDTH-1:0] odd_beat_reg;
   // Bit 0 of the read position is always clear, as pairs start at even positions
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ ADDR_W-1:0] read_position;
@@ -48,6 +49,8 @@ module bcpr_pilot_delay #(
   // PAIR READ
   // The pair read on an even cycle returns its even beat on the next cycle
   // and its odd beat on the one after, so an odd delay keeps pairs aligned.
+  // That next cycle is a write, which replaces the RAM output, so the odd
+  // beat is taken into odd_beat_reg as soon as the pair arrives.
   assign read_position = count_reg + 1'b1 - delay;
   assign ram_addr = write_phase ? count_reg[ADDR_W-1:1] : read_position[ADDR_W-1:1];
 
@@ -63,6 +66,12 @@ module bcpr_pilot_delay #(
       .rdata(ram_rdata)
   );
 
-  assign out_data = write_phase ? ram_rdata[WIDTH-1:0] : ram_rdata[2*WIDTH-1:WIDTH];
+  always @(posedge clk) begin
+    if (write_phase) begin
+      odd_beat_reg <= ram_rdata[2*WIDTH-1:WIDTH];
+    end
+  end
+
+  assign out_data = write_phase ? ram_rdata[WIDTH-1:0] : odd_beat_reg;
 
 endmodule

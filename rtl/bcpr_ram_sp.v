@@ -170,8 +170,9 @@ module bcpr_ram_sp #(
       end
 
       // READ BANK SELECT
-      // The select is registered with the read, and the macros hold their
-      // output between reads, so the mux after them keeps the one-cycle latency.
+      // The select is registered with the read, so the mux after the macros
+      // keeps the one-cycle latency. Its output is valid only in the cycle
+      // after the read, as the macro outputs are.
       if (ROW_TILES > 1) begin : g_read_mux
         reg [SELECT_W-1:0] read_select_reg;
         always @(posedge clk) begin

@@ -10,14 +10,16 @@ module fakeram7_256x32 (
 
   reg [31:0] mem[0:255];
 
-  // A write leaves the read data as it was.
+  // Every enabled cycle reads, a write cycle included, which returns the old
+  // word. A cycle with ce_in low leaves the output unknown.
   always @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin
         mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
       end
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= {32{1'bx}};
     end
   end
 

@@ -245,6 +245,15 @@ the same cycle is built from paired rows, separate banks or flip-flops. The D
 table is read 1,280 taps wide every cycle, so at LANES 4 both of its banks
 are flip-flop arrays.
 
+Every RAM user relies only on what any one-port SRAM gives: read data is
+valid in the cycle after an enabled read and in no other cycle. A write cycle
+may change the output, and a cycle with the enable low leaves it undefined.
+Where a word is needed later, as the odd beat of a pair in the pilot and
+Wiener delay lines or the upper half of the C row at LANES 1, we register it
+in the cycle it arrives. The testbench's macro models keep to this rule and
+drive unknown read data after a disabled cycle, so a late use fails in a
+simulation of the macro build.
+
 Forward FFT cores
 -----------------
 

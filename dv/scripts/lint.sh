@@ -1,10 +1,10 @@
 #!/usr/bin/env bash
-# Verilator and slang lint of rtl/bcpr.f at LANES 4 and 1; a missing tool or file fails
+# Verilator and slang lint of rtl/bcpr.f at LANES 4 and 1, Verilator lint of the LANES 1 macro build and the Verible format check; a missing tool or file fails
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 status=0
-for tool in verilator slang; do
+for tool in verilator slang verible-verilog-format; do
   command -v "$tool" >/dev/null 2>&1 || { echo "missing tool: $tool"; exit 1; }
 done
 [ -f rtl/bcpr.f ] || { echo "missing file: rtl/bcpr.f"; exit 1; }
@@ -42,4 +42,35 @@ for lanes in 4 1; do
     status=1
   fi
 done
+# MACRO BUILD
+# The RAM wrapper's macro branch and the macro models, as synthesis and the
+# layout build see them
+mapfile -t model_files < <(ls dv/models/fakeram7_*.v 2>/dev/null)
+[ ${#model_files[@]} -gt 0 ] || { echo "missing files: dv/models/fakeram7_*.v"; exit 1; }
+echo "LANES=1 macro build waivers in force: $((inline_waivers + file_waivers))" \
+  "($inline_waivers inline pragmas in rtl/bcpr.f, $file_waivers entries in $waiver_file)"
+if verilator --lint-only -Wall -Irtl --top-module bcpr_top -GLANES=1 -DBCPR_MACROS \
+    dv/verilator/lint_waivers.vlt -f rtl/bcpr.f "${model_files[@]}" \
+    >build/lint/verilator_lanes1_macros.log 2>&1; then
+  echo "verilator LANES=1 macro build clean"
+else
+  cat build/lint/verilator_lanes1_macros.log
+  echo "verilator LANES=1 macro build FAILED"
+  status=1
+fi
+
+# FORMAT
+unformatted=0
+for file in rtl/*.v dv/bind/*.sv; do
+  if ! verible-verilog-format --verify "$file" >/dev/null 2>&1; then
+    echo "not in Verible format: $file"
+    unformatted=$((unformatted + 1))
+  fi
+done
+if [ "$unformatted" -eq 0 ]; then
+  echo "verible-verilog-format: rtl/*.v and dv/bind/*.sv clean"
+else
+  echo "verible-verilog-format: $unformatted files FAILED"
+  status=1
+fi
 exit $status

@@ -43,13 +43,14 @@ LONG_STALL_CYCLES = 20000
 
 
 class Test:
-    def __init__(self, name, lanes, seed, source, plusargs, checks):
+    def __init__(self, name, lanes, seed, source, plusargs, checks, macros=False):
         self.name = name
         self.lanes = lanes
         self.seed = seed
         self.source = source
         self.plusargs = plusargs
         self.checks = checks
+        self.macros = macros
         self.table_seed = None
         self.case_dir = None
 
@@ -76,8 +77,9 @@ class Test:
         if self.source[0] == "hand":
             return None
         values = tuple(self.option(name, default) for name, default in TABLE_OPTIONS.items())
-        return (self.lanes,) + tuple(str(float(value)) if name == "--snr" else value
-                                     for (name, _), value in zip(TABLE_OPTIONS.items(), values))
+        return ((self.lanes, self.macros),) + tuple(
+            str(float(value)) if name == "--snr" else value
+            for (name, _), value in zip(TABLE_OPTIONS.items(), values))
 
     def cost(self):
         segments = int(self.option("--segments", "4"))
@@ -96,11 +98,14 @@ def read_list(path):
             if not line:
                 continue
             fields = [field.strip() for field in line.split("|")]
-            if len(fields) != 6:
-                sys.exit(f"{path}:{number}: expected 6 columns, found {len(fields)}")
-            name, lanes, seed, source, plusargs, checks = fields
+            # an optional seventh column names the build, "macros" or empty
+            if len(fields) == 6:
+                fields.append("")
+            if len(fields) != 7 or fields[6] not in ("", "macros"):
+                sys.exit(f"{path}:{number}: expected 6 columns and an optional build, found {line}")
+            name, lanes, seed, source, plusargs, checks, build = fields
             tests.append(Test(name, int(lanes), int(seed), source.split(), plusargs.split(),
-                              checks.split()))
+                              checks.split(), build == "macros"))
     return tests
 
 
@@ -171,7 +176,7 @@ def make_chains(tests, jobs):
     for test in tests:
         key = test.table_key()
         if key is None:
-            hand.setdefault(test.lanes, []).append(test)
+            hand.setdefault((test.lanes, test.macros), []).append(test)
         else:
             groups.setdefault(key, []).append(test)
 
@@ -196,8 +201,8 @@ def make_chains(tests, jobs):
 
     # Hand-written cases neither read nor rely on the tables, so they run at
     # the end of the lightest chain of their LANES.
-    for lanes, members in hand.items():
-        same = [chain for chain in chains if chain[0].lanes == lanes]
+    for build, members in hand.items():
+        same = [chain for chain in chains if (chain[0].lanes, chain[0].macros) == build]
         if same:
             min(same, key=lambda chain: sum(t.cost() for t in chain)).extend(members)
         else:
@@ -317,6 +322,10 @@ def run_chain(number, chain, args, retry=True):
             command = ["tools/sim", "--threads", str(args.threads), "--seed", str(seed),
                        "--random-init", str(seed), "--top", "tb_top", "-D", f"TB_LANES={runnable[0].lanes}",
                        "-f", "rtl/bcpr.f", "-f", "dv/tb/tb.f", f"+cases={chain_dir}/cases.txt"]
+            if runnable[0].macros:
+                models = sorted(name for name in os.listdir(os.path.join(ROOT, "dv", "models"))
+                                if name.endswith(".v"))
+                command += ["-D", "BCPR_MACROS"] + [os.path.join("dv", "models", name) for name in models]
         code = run_streamed(command, log, args.timeout)
         unreached = judge(runnable, code, log, chain_dir, args, verdict)
         if unreached and retry:
@@ -414,6 +423,8 @@ def main():
     parser.add_argument("--verilator", action="store_true",
                         help="run under Verilator with coverage instead of the simulator")
     parser.add_argument("--lanes", type=int, choices=[1, 4], help="run every test at this LANES")
+    parser.add_argument("--macros", action="store_true",
+                        help="run every test on the build with RAM macros and their models")
     parser.add_argument("--dry-run", action="store_true", help="print the chains and stop")
     parser.add_argument("--plusargs", default="", help="extra testbench settings for every test")
     parser.add_argument("--known", default="dv/tests/known_issues.txt",
@@ -442,6 +453,14 @@ def main():
         test.plusargs += args.plusargs.split()
         if args.lanes is not None:
             test.lanes = args.lanes
+        test.macros = test.macros or args.macros
+    if args.verilator:
+        # The macro models drive unknown read data, which Verilator does not have.
+        for test in tests:
+            if test.macros:
+                print(f"SKIP {test.name} seed {test.seed}: the macro build runs in the simulator only",
+                      flush=True)
+        tests = [test for test in tests if not test.macros]
     if args.seed is not None:
         for test in tests:
             test.seed = args.seed

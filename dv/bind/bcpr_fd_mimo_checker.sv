@@ -165,10 +165,13 @@ module bcpr_fd_spec_checker #(
     input logic [              ((LANES == 4) ? 4 : 2)*11-1:0] wr_bin,
     input logic [`BCPR_SPEC_SLOTS*((LANES == 4) ? 4 : 2)-1:0] ram_write,
     input logic                                               rd_en,
-    input logic [                                        1:0] rd_slot
+    input logic [                                        1:0] rd_slot,
+    input logic [          `BCPR_LOG2_NFFT-$clog2(LANES)-1:0] rd_addr
 );
 
   localparam integer BANKS = (LANES == 4) ? 4 : 2;
+  localparam integer SLOTS = `BCPR_SPEC_SLOTS;
+  localparam integer READ_ADDR_W = `BCPR_LOG2_NFFT - $clog2(LANES);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -184,6 +187,66 @@ module bcpr_fd_spec_checker #(
 
   c_read_during_write :
   cover property (rd_en && ram_write != '0);
+
+  // SLOT OWNERSHIP BY THE READER
+  // A slot belongs to the reader from its first read address through its
+  // last, and the writer may take it back only after that.
+  logic [SLOTS-1:0] reading;
+  logic [SLOTS-1:0] reading_now;
+  logic [SLOTS-1:0] first_read;
+  logic [SLOTS-1:0] last_read;
+  logic [SLOTS-1:0] slot_write;
+  logic [SLOTS-1:0] released;  // last read seen, no write since
+  int release_age[SLOTS];  // cycles since the last read
+  int closest_reuse = -1;  // kept across resets
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      first_read[slot]  = rd_en && rd_slot == slot && rd_addr == '0;
+      last_read[slot]   = rd_en && rd_slot == slot && rd_addr == {READ_ADDR_W{1'b1}};
+      slot_write[slot]  = ram_write[slot*BANKS+:BANKS] != '0;
+      reading_now[slot] = reading[slot] || first_read[slot];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reading  <= '0;
+      released <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (last_read[slot]) begin
+          reading[slot]     <= 1'b0;
+          released[slot]    <= 1'b1;
+          release_age[slot] <= 1;
+        end else begin
+          if (first_read[slot]) reading[slot] <= 1'b1;
+          if (slot_write[slot]) released[slot] <= 1'b0;
+          if (released[slot]) release_age[slot] <= release_age[slot] + 1;
+        end
+        if (released[slot] && slot_write[slot] &&
+            (closest_reuse < 0 || release_age[slot] < closest_reuse)) begin
+          closest_reuse <= release_age[slot];
+        end
+      end
+    end
+  end
+
+  final
+    if (closest_reuse >= 0)
+      $display(
+          "%m: a slot was written again %0d cycles after its last read at the closest",
+          closest_reuse
+      );
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    a_no_write_while_read :
+    assert property (reading_now[slot] |-> !slot_write[slot])
+    else $error("spectrum slot %0d written between its first and last read", slot);
+
+    c_write_after_release :
+    cover property (released[slot] && slot_write[slot]);
+  end
 
   function automatic int bank_of(logic [10:0] bin);
     logic [10:0] position;
@@ -256,5 +319,6 @@ bind bcpr_fd_spec bcpr_fd_spec_checker #(
     .wr_bin   (wr_bin),
     .ram_write(ram_write_reg),
     .rd_en    (rd_en),
-    .rd_slot  (rd_slot)
+    .rd_slot  (rd_slot),
+    .rd_addr  (rd_addr)
 );

@@ -42,7 +42,11 @@ module bcpr_regs_checker (
     input logic        int_end,
     input logic        int_aborted,
     input logic        admit,
-    input logic [ 3:0] capture_seq
+    input logic [ 3:0] capture_seq,
+    input logic [ 3:0] capture_in_flight,
+    input logic [ 3:0] capture_wait,
+    input logic        capture_next_valid,
+    input logic [ 3:0] capture_next_wait
 );
 
   default clocking cb @(posedge clk);
@@ -148,6 +152,31 @@ module bcpr_regs_checker (
   assert property (capture_busy && int_end && int_aborted |=> capture_armed)
   else $error("capture disarmed by an aborted segment");
 
+  // CAPTURE COUNTERS
+  // Admission needs one of the five store slots, and at most two segments are
+  // past the store without having reached the output FIFO, so fewer than
+  // eight are ever in flight. A wait count covers the seg_done pulses up to
+  // its own segment's, so it stays between one and the count in flight.
+  a_in_flight_bound :
+  assert property (capture_in_flight < 4'd8)
+  else $error("capture counts %0d segments in flight", $sampled(capture_in_flight));
+
+  int in_flight_peak = 0;  // kept across resets
+  always_ff @(posedge clk) begin
+    if (rst_n && int'(capture_in_flight) > in_flight_peak)
+      in_flight_peak <= int'(capture_in_flight);
+  end
+
+  final $display("%m: at most %0d segments in flight", in_flight_peak);
+
+  a_wait_counting :
+  assert property (capture_busy |-> capture_wait != 4'd0 && capture_wait <= capture_in_flight)
+  else $error("capture wait count outside one to the count in flight");
+  a_next_wait_counting :
+  assert property (capture_next_valid |->
+      capture_next_wait != 4'd0 && capture_next_wait <= capture_in_flight)
+  else $error("next capture wait count outside one to the count in flight");
+
 endmodule
 
 bind bcpr_regs bcpr_regs_checker u_regs_checker (
@@ -190,5 +219,9 @@ bind bcpr_regs bcpr_regs_checker u_regs_checker (
     .int_end           (u_capture.int_end),
     .int_aborted       (int_desc[`BCPR_D_ABORTED]),
     .admit             (admit),
-    .capture_seq       (u_capture.seq_reg)
+    .capture_seq       (u_capture.seq_reg),
+    .capture_in_flight (u_capture.in_flight_reg),
+    .capture_wait      (u_capture.wait_reg),
+    .capture_next_valid(u_capture.next_valid_reg),
+    .capture_next_wait (u_capture.next_wait_reg)
 );

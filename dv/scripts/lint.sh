@@ -42,6 +42,7 @@ for lanes in 4 1; do
     status=1
   fi
 done
+
 # MACRO BUILD
 # The RAM wrapper's macro branch and the macro models, as synthesis and the
 # layout build see them

@@ -130,9 +130,14 @@ module bcpr_fft_core_checker #(
 
 endmodule
 
-module bcpr_int_fft_checker (
+module bcpr_int_fft_checker #(
+    parameter integer LANES = 4
+) (
     input wire clk,
     input wire rst_n,
+    input wire fft_in_valid,
+    input wire fft_in_last,
+    input wire bin_last,
     input wire fft0_valid,
     input wire fft1_valid,
     input wire fft0_last,
@@ -163,6 +168,16 @@ module bcpr_int_fft_checker (
   a_bin_first_valid :
   assert property (p_bin_first_valid)
   else $error("bin_first without bin_valid");
+
+  // BLOCK LATENCY
+  localparam integer BIN_LAT = (LANES == 4) ? 552 : 2088;
+
+  property p_bin_latency;
+    @(posedge clk) disable iff (!rst_n) fft_in_valid && fft_in_last |-> ##BIN_LAT bin_last;
+  endproperty
+  a_bin_latency :
+  assert property (p_bin_latency)
+  else $error("last bin not %0d cycles after the block's last input beat", BIN_LAT);
 
 endmodule
 
@@ -201,17 +216,22 @@ bind bcpr_fft_inv bcpr_fft_core_checker #(
     .out_last (out_last)
 );
 
-bind bcpr_int_fft bcpr_int_fft_checker u_int_fft_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .fft0_valid (fft0_valid),
-    .fft1_valid (fft1_valid),
-    .fft0_last  (fft0_last),
-    .fft1_last  (fft1_last),
-    .int_valid  (int_valid),
-    .evt_int_sat(evt_int_sat),
-    .bin_first  (bin_first),
-    .bin_valid  (bin_valid)
+bind bcpr_int_fft bcpr_int_fft_checker #(
+    .LANES(LANES)
+) u_int_fft_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .fft_in_valid(fft_in_valid),
+    .fft_in_last (fft_in_last),
+    .bin_last    (bin_last),
+    .fft0_valid  (fft0_valid),
+    .fft1_valid  (fft1_valid),
+    .fft0_last   (fft0_last),
+    .fft1_last   (fft1_last),
+    .int_valid   (int_valid),
+    .evt_int_sat (evt_int_sat),
+    .bin_first   (bin_first),
+    .bin_valid   (bin_valid)
 );
 
 // FORWARD RADIX-2^3 COVERAGE

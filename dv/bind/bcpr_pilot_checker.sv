@@ -115,6 +115,47 @@ module bcpr_pilot_checker #(
   assert property (cap_valid |-> cap_gap >= PILOT_GAP)
   else $error("two pilot captures closer than one pilot period");
 
+  // FIRST W BEAT
+  // The first w beat comes 7 cycles and the y delay after the y beat that
+  // holds s, whatever the window, P and N_d.
+  localparam integer LANE_BITS = $clog2(LANES);
+
+  int          since_first_y;
+  logic [10:0] first_y_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_first_y <= 0;
+    end else if (y_valid && y_first) begin
+      since_first_y <= 1;
+      first_y_index <= y_index;
+    end else begin
+      since_first_y <= since_first_y + 1;
+    end
+  end
+
+  function automatic int first_w_cycles(input logic [`BCPR_DESC_W-1:0] desc,
+                                        input logic [10:0] first_index);
+    int delay_symbols;
+    delay_symbols = desc[`BCPR_D_P32] ? (desc[`BCPR_D_ND5] ? 80 : 48) :
+        (desc[`BCPR_D_ND5] ? 40 : 24);
+    return int'(desc[`BCPR_D_START] >> LANE_BITS) - int'(first_index >> LANE_BITS) + 7 +
+        delay_symbols / LANES;
+  endfunction
+
+  a_first_w_latency :
+  assert property (w_valid && w_first |-> since_first_y == first_w_cycles(w_desc, first_y_index))
+  else
+    $error(
+        "first w beat %0d cycles after the first y beat, expected %0d",
+        $sampled(
+            since_first_y
+        ),
+        first_w_cycles(
+            $sampled(w_desc), $sampled(first_y_index)
+        )
+    );
+
 endmodule
 
 bind bcpr_pilot bcpr_pilot_checker #(

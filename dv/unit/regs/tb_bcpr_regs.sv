@@ -982,7 +982,8 @@ module tb_bcpr_regs;
 
   task automatic test_counters();
     int errors_at_start = errors;
-    int count = $urandom_range(5, 12);
+    // the slice holds at most seven segments in flight
+    int count = $urandom_range(5, 7);
     repeat (count) admit_one();
     // the counters follow admit and seg_done one cycle later
     @(posedge clk);

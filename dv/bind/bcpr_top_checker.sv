@@ -30,7 +30,15 @@ module bcpr_top_checker #(
 );
 
   localparam integer SEG_BEATS = `BCPR_NFFT / LANES;
+
+  // APB WAIT BOUNDS
+  // At LANES 1 the D table has one port, and an access waits while a window
+  // reads it: one cycle per beat of the longest window, one for its last read
+  // and the four wait states of a free port.
   localparam integer APB_WAIT_LIMIT = 1024;
+  localparam integer D_FREE_WAITS = 4;
+  localparam integer D_WAIT_LIMIT =
+      (LANES == 1) ? `BCPR_MAX_WINDOW + 1 + D_FREE_WAITS : APB_WAIT_LIMIT;
 
   int   failures = 0;
 
@@ -41,8 +49,11 @@ module bcpr_top_checker #(
   logic apb_access;
   logic apb_done;
   logic apb_register;
+  logic apb_d_table;
+  int   apb_limit;
   int   open_beats;
   int   apb_waits;
+  int   longest_d_waits = 0;
   logic first_after_reset;
 
   assign s_handshake = s_axis_tvalid && s_axis_tready;
@@ -51,6 +62,8 @@ module bcpr_top_checker #(
   assign apb_access = s_apb_psel && s_apb_penable;
   assign apb_done = apb_access && s_apb_pready;
   assign apb_register = s_apb_paddr < `BCPR_C_TABLE_BASE;
+  assign apb_d_table = s_apb_paddr >= `BCPR_D_TABLE_BASE && s_apb_paddr < `BCPR_P_TABLE_BASE;
+  assign apb_limit = apb_d_table ? D_WAIT_LIMIT : APB_WAIT_LIMIT;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -68,11 +81,18 @@ module bcpr_top_checker #(
       apb_waits <= 0;
     end else begin
       apb_waits <= apb_waits + 1;
-      if (apb_waits == APB_WAIT_LIMIT) begin
+      if (apb_waits == apb_limit) begin
         failures++;
-        $error("APB access to %05h has waited %0d cycles", s_apb_paddr, APB_WAIT_LIMIT);
+        $error("APB access to %05h has waited %0d cycles", s_apb_paddr, apb_limit);
       end
     end
+    if (rst_n && apb_done && apb_d_table && apb_waits > longest_d_waits) begin
+      longest_d_waits <= apb_waits;
+    end
+  end
+
+  final begin
+    $display("longest D table access: %0d wait states, bound %0d", longest_d_waits, D_WAIT_LIMIT);
   end
 
   // RESET
@@ -228,6 +248,10 @@ module bcpr_top_checker #(
   cover property (@(posedge clk) rst_n && apb_access && !s_apb_pready);
   c_apb_table_read :
   cover property (@(posedge clk) rst_n && apb_done && !s_apb_pwrite && !apb_register && !s_apb_pslverr);
+  if (LANES == 1) begin : g_d_wait
+    c_apb_d_wait_bound :
+    cover property (@(posedge clk) rst_n && apb_done && apb_d_table && apb_waits == D_WAIT_LIMIT);
+  end
   c_irq_rise :
   cover property (@(posedge clk) rst_n && !irq ##1 rst_n && irq);
   c_irq_fall :

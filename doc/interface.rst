@@ -564,8 +564,12 @@ Registers
 The APB data bus is 32 bits and every register and table word is 32 bits at
 a 4-byte aligned address. Registers answer without wait states. Table and
 capture accesses insert wait states. In the LANES 1 build a D table access
-shares the table's port with the datapath and can wait until the window in
-progress has left stage 2 (up to about 1,600 cycles).
+shares the table's port with the datapath, which reads the table once for
+every window symbol as it passes stage 2, also when stage 2 is bypassed. An
+access that meets a window inserts at most W + 5 wait states, where W is the
+length of that window, and at most 1,553 with the longest window. Symbols
+that stage 2 receives outside the window do not read the table. The access
+is served before the next window begins and never waits for two windows.
 
 .. list-table::
    :header-rows: 1

@@ -263,6 +263,14 @@ The list is ``dv/tests/tests.txt``. ``make test`` runs all of it, and
      - smoke, Wiener, short segments, reset, capture, registers, interrupt,
        mode change, window sweep, resets on each side, strobes and the cut
        capture at LANES 1
+   * - dtable_wait_lanes1
+     - D table writes and read-backs on the shadow bank while windows of
+       1,548 symbols pass stage 2 at LANES 1. No swap is made, so the windows
+       run bypassed and still read the table. Seven windows come one at a
+       time, with the accesses started one cycle later for each, so that one
+       access meets a window's first table read and waits 1,553 wait states,
+       the bound. Two more windows then pass stage 2 as close together as
+       the output credit allows, and every access is served between them
 
 Cover points
 ------------

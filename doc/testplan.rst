@@ -1,6 +1,5 @@
 Balikpapan-CPR top-level test plan
-==================================
-
+===========================
 We verify ``bcpr_top`` from the specification alone. Every test is a case
 directory made by ``model/gen.py`` (or by ``dv/scripts/mk_case.py`` for the
 hand-written scenarios in ``dv/tests/cases``), run by one testbench,
@@ -280,6 +279,14 @@ The list is ``dv/tests/tests.txt``. ``make test`` runs all of it, and
    * - back_to_back_lanes1
      - 24 segments without gaps at LANES 1, 2,048-cycle admission interval,
        SNR
+   * - dtable_wait_lanes1
+     - D table writes and read-backs on the shadow bank while windows of
+       1,548 symbols pass stage 2 at LANES 1. No swap is made, so the windows
+       run bypassed and still read the table. Seven windows come one at a
+       time, with the accesses started one cycle later for each, so that one
+       access meets a window's first table read and waits 1,553 wait states,
+       the bound. Two more windows then pass stage 2 as close together as
+       the output credit allows, and every access is served between them
 
 Cover points
 ------------

@@ -157,7 +157,8 @@ Checks
 - Capture reads match ``capture_int.hex`` and ``capture_est.hex``.
 - The bound checker asserts the AXI4-Stream hold rules on both streams, the
   APB setup and hold rules, registers answering without wait states, every
-  APB access completing within 1,024 cycles, known control outputs, all
+  APB access completing within 1,024 wait states (a D table access at
+  LANES 1 within 1,553), known control outputs, all
   eight pilot flags of a symbol being equal, and quiet ports while
   ``rst_n`` is low.
 - Where the test asks, ``model/snr.py`` compares the output SNR with the
@@ -287,6 +288,10 @@ The list is ``dv/tests/tests.txt``. ``make test`` runs all of it, and
        access meets a window's first table read and waits 1,553 wait states,
        the bound. Two more windows then pass stage 2 as close together as
        the output credit allows, and every access is served between them
+   * - dtable_wait_s2_lanes1
+     - the same with both stages running, on the longest window legal at
+       P 16 and N_d 3 (1,520 symbols), whose first table read meets one
+       access that then waits 1,525 wait states
 
 Cover points
 ------------
@@ -333,6 +338,9 @@ line and branch coverage of ``make coverage``.
      - reset on an APB setup phase and in an APB wait state
    * - ``c_apb_partial_strobe``
      - a write with PSTRB other than 0xF ending with PSLVERR
+   * - ``c_apb_d_wait_bound``
+     - a D table access at LANES 1 waiting exactly the bound of 1,553 wait
+       states
 
 Coverage
 --------

@@ -85,6 +85,7 @@ SCENARIOS = [
     "capture_cut",
     "capture_stall",
     "soak",
+    "dtable_wait",
 ]
 
 LAG_SPAN = 250
@@ -1534,6 +1535,51 @@ def scenario_soak(b, ctx, count):
         epoch += 1
     finish(b)
 
+def longest_legal_window(modes):
+    """The longest window with both stages legal for some phase, and those phases."""
+    for length in range(1548, 0, -4):
+        for start in range(250, 2048 - length + 1):
+            trial = replace(modes, start=start, length=length)
+            phases = [phase for phase in range(modes.period) if fixed_model.legality(trial, phase)]
+            if phases:
+                return trial, phases
+    raise ValueError(modes)
+
+
+def d_table_train(b, count):
+    """Shadow D writes and reads of words written before, one access at a time."""
+    bank = b.banks[1 - b.active]
+    for _ in range(count):
+        written = np.flatnonzero(bank.known_d)
+        if written.size and b.rng.random() < 0.5:
+            index = int(b.rng.choice(written))
+            b.read(D_BASE + 4 * index, int(bank.d[index]))
+        else:
+            row, comp, source, slot = (int(v) for v in b.rng.integers(0, (32, 8, 8, 5)))
+            index = row * 512 + comp * 64 + source * 8 + slot
+            value = int(b.rng.integers(0, 1 << 16))
+            b.write(D_BASE + 4 * index, value)
+            bank.d[index] = value
+            bank.known_d[index] = True
+
+
+def scenario_dtable_wait(b, ctx, count):
+    """Shadow D accesses while the longest legal window is in stage 2, run at LANES 1."""
+    modes, phases = longest_legal_window(ctx.modes)
+    prologue(b, ctx, modes)
+    # A free D access takes seven cycles, so seven windows with the accesses
+    # started one cycle later each time put one access on a window's first read.
+    for number in range(max(7, count)):
+        result = b.send(ctx.single(modes, phases[number % len(phases)]))
+        assert result.stage1 and result.stage2
+        b.commands.append("wait_sent %d %d" % (len(b.segments) - 1, NFFT))
+        b.unadmitted = None
+        b.commands.append("cycles %d" % (3800 + number % 7))
+        d_table_train(b, 260)
+    finish(b)
+    b.verify_shadow(8)
+
+
 BUILDERS = {
     "default": scenario_default,
     "stage1_only": lambda b, ctx, n: scenario_stages(b, ctx, n, 1, 0),
@@ -1559,6 +1605,7 @@ BUILDERS = {
     "reset_modes": scenario_reset_modes,
     "pstrb": scenario_pstrb,
     "capture_cut": scenario_capture_cut,
+    "dtable_wait": scenario_dtable_wait,
     "capture_stall": scenario_capture_stall,
     "soak": scenario_soak,
 }

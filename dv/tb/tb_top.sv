@@ -600,6 +600,8 @@ module tb_top;
     u_sink.stall_long = 0;
     u_sink.long_remaining = 0;
     u_sink.long_stalls = 0;
+    u_sink.hold_low = 1'b0;
+    u_sink.held = 1'b0;
     u_apb.accesses = 0;
     u_apb.max_waits = 0;
 

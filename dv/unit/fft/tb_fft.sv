@@ -111,11 +111,16 @@ module tb_fft;
         in_last  <= (beat == BEATS - 1);
         @(posedge clk);
       end
-      in_valid <= 1'b0;
-      in_last  <= 1'b0;
+      // Each idle cycle drives the inputs once. Driving them idle after every
+      // block would put a second nonblocking write into the step of the next
+      // block's first beat, and Verilator 5.052 keeps the first of the two.
       if (block_gap > 0) begin
         idle = $urandom % (block_gap + 1);
-        repeat (idle) @(posedge clk);
+        repeat (idle) begin
+          in_valid <= 1'b0;
+          in_last  <= 1'b0;
+          @(posedge clk);
+        end
       end
     end
     in_valid <= 1'b0;

@@ -96,11 +96,21 @@ module tb_fft_inv;
         in_last  <= (beat == BEATS - 1);
         @(posedge clk);
       end
-      in_valid <= 1'b0;
-      in_last  <= 1'b0;
-      in_data  <= 'x;
-      if (block_gap > 0) repeat ($urandom % (block_gap + 1)) @(posedge clk);
+      // Each idle cycle drives the inputs once. Driving them idle after every
+      // block would put a second nonblocking write into the step of the next
+      // block's first beat, and Verilator 5.052 keeps the first of the two.
+      if (block_gap > 0) begin
+        repeat ($urandom % (block_gap + 1)) begin
+          in_valid <= 1'b0;
+          in_last  <= 1'b0;
+          in_data  <= 'x;
+          @(posedge clk);
+        end
+      end
     end
+    in_valid <= 1'b0;
+    in_last  <= 1'b0;
+    in_data  <= 'x;
     repeat (LATENCY + 200) @(posedge clk);
     if (out_blocks != BLOCKS) begin
       $error("only %0d of %0d blocks came out", out_blocks, BLOCKS);

@@ -264,11 +264,14 @@ def main():
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "fft", "unit"))
     parser.add_argument("--quick", action="store_true")
     parser.add_argument("--only", choices=("fwd", "inv"), help="run only the forward or the inverse cases")
+    parser.add_argument("--lanes", type=int, choices=(1, 4), action="append",
+                        help="run only this LANES (may be given twice)")
     args = parser.parse_args()
     directions = {"fwd": (0,), "inv": (1,)}.get(args.only, (0, 1))
+    lanes_list = args.lanes or [4, 1]
     cases = []
     for inverse in directions:
-        for lanes in (4, 1):
+        for lanes in lanes_list:
             # the directed blocks run in every forward case
             directed = not inverse
             cases.append((inverse, lanes, 0, 0, 1, 6, directed))
@@ -281,7 +284,7 @@ def main():
         passed += 1
     else:
         failed += 1
-    covers = {4: {}, 1: {}}
+    covers = {lanes: {} for lanes in lanes_list}
     for inverse, lanes, gap, block_gap, seed, blocks, directed in cases:
         workdir = os.path.join(args.work, "%s_l%d_s%d" % ("inv" if inverse else "fwd", lanes, seed))
         if run_case(inverse, lanes, gap, block_gap, seed, blocks, directed, workdir,
@@ -290,7 +293,7 @@ def main():
         else:
             failed += 1
     if 0 in directions:
-        for lanes in (4, 1):
+        for lanes in lanes_list:
             if check_covers(lanes, covers[lanes]):
                 passed += 1
             else:

@@ -16,8 +16,17 @@ module bcpr_tb_apb_master (
     input  logic                        pslverr
 );
 
-  int accesses;
-  int max_waits;
+  int                          accesses;
+  int                          max_waits;
+
+  // NEXT BUS STATE
+  logic                        psel_next;
+  logic                        penable_next;
+  logic                        pwrite_next;
+  logic [`BCPR_APB_ADDR_W-1:0] paddr_next;
+  logic [                31:0] pwdata_next;
+  logic [                 3:0] pstrb_next;
+  logic [                 2:0] pprot_next;
 
   initial begin
     psel = 1'b0;
@@ -27,8 +36,32 @@ module bcpr_tb_apb_master (
     pwdata = '0;
     pstrb = '0;
     pprot = '0;
+    psel_next = 1'b0;
+    penable_next = 1'b0;
+    pwrite_next = 1'b0;
+    paddr_next = '0;
+    pwdata_next = '0;
+    pstrb_next = '0;
+    pprot_next = '0;
     accesses = 0;
     max_waits = 0;
+  end
+
+  // BUS DRIVER
+  // The tasks run in the time step of a rising edge and set only the next
+  // bus state, which this process drives at the falling edge. A transfer may
+  // start in the step that released an abandoned one, and its blocking writes
+  // then simply replace the release. Two nonblocking writes to one port in
+  // that step would instead keep the release under Verilator 5.052, which
+  // can commit them out of order.
+  always @(negedge clk) begin
+    psel    <= psel_next;
+    penable <= penable_next;
+    pwrite  <= pwrite_next;
+    paddr   <= paddr_next;
+    pwdata  <= pwdata_next;
+    pstrb   <= pstrb_next;
+    pprot   <= pprot_next;
   end
 
   // ONE TRANSFER
@@ -38,15 +71,15 @@ module bcpr_tb_apb_master (
                          input logic [31:0] wdata, input logic [3:0] strb,
                          output logic [31:0] rdata, output bit err);
     int waits;
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= write;
-    paddr <= addr;
-    pwdata <= write ? wdata : 32'($urandom);
-    pstrb <= write ? strb : 4'h0;
-    pprot <= 3'($urandom);
+    psel_next = 1'b1;
+    penable_next = 1'b0;
+    pwrite_next = write;
+    paddr_next = addr;
+    pwdata_next = write ? wdata : 32'($urandom);
+    pstrb_next = write ? strb : 4'h0;
+    pprot_next = 3'($urandom);
     @(posedge clk);
-    penable <= 1'b1;
+    penable_next = 1'b1;
     waits = 0;
 
     // Completion is sampled at the falling edge, where the slave outputs are
@@ -61,10 +94,10 @@ module bcpr_tb_apb_master (
       if (done) break;
       waits++;
     end
-    psel <= 1'b0;
-    penable <= 1'b0;
-    pwdata <= 32'($urandom);
-    paddr <= `BCPR_APB_ADDR_W'($urandom);
+    psel_next = 1'b0;
+    penable_next = 1'b0;
+    pwdata_next = 32'($urandom);
+    paddr_next = `BCPR_APB_ADDR_W'($urandom);
     accesses++;
     if (waits > max_waits) max_waits = waits;
 
@@ -81,27 +114,27 @@ module bcpr_tb_apb_master (
   task automatic start_held(input bit write, input logic [`BCPR_APB_ADDR_W-1:0] addr,
                             input logic [31:0] wdata, input int after, output bit done);
     done = 1'b0;
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= write;
-    paddr <= addr;
-    pwdata <= write ? wdata : 32'($urandom);
-    pstrb <= write ? 4'hf : 4'h0;
-    pprot <= 3'($urandom);
+    psel_next = 1'b1;
+    penable_next = 1'b0;
+    pwrite_next = write;
+    paddr_next = addr;
+    pwdata_next = write ? wdata : 32'($urandom);
+    pstrb_next = write ? 4'hf : 4'h0;
+    pprot_next = 3'($urandom);
     for (int cycle = 0; cycle < after; cycle++) begin
       if (cycle > 0) begin
         @(negedge clk);
         if (pready === 1'b1) done = 1'b1;
       end
       @(posedge clk);
-      penable <= 1'b1;
+      penable_next = 1'b1;
     end
   endtask
 
   // Ends an access that a reset interrupted, in the time step of the release
   task automatic abandon();
-    psel <= 1'b0;
-    penable <= 1'b0;
+    psel_next = 1'b0;
+    penable_next = 1'b0;
     accesses++;
   endtask
 

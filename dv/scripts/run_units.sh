@@ -19,6 +19,8 @@ declare -A commands=(
   [wiener]="bash dv/unit/wiener/run.sh"
   [out]="bash dv/unit/out/run.sh"
   [regs]="bash dv/unit/regs/run.sh"
+  # LANES 4 cases alone, for the coverage run
+  [fft_lanes4]="python3 dv/unit/fft/run_fft.py --lanes 4"
 )
 
 selected=("$@")

@@ -30,10 +30,7 @@ if [ ${#selection[@]} -eq 0 ]; then
   cp -r rtl dv model tools "$tree/"
   printf '#!/usr/bin/env bash\nexec "%s/dv/verilator/vsim" "$@"\n' "$PWD/$tree" >"$tree/tools/sim"
   export VSIM_BUILD=$PWD/$build/units/verilator VSIM_COVERAGE=$PWD/$build/units/data
-  # The FFT unit testbench stops on its in_last framing assertion under
-  # Verilator in its back-to-back cases, while it passes in the simulator, so
-  # it is left out here until that is understood.
-  for unit in ${COVERAGE_UNITS-theta}; do
+  for unit in ${COVERAGE_UNITS-theta fft_lanes4}; do
     start=$(date +%s)
     if (cd "$tree" && BUILD=build bash dv/scripts/run_units.sh "$unit") >"$build/units/$unit.log" 2>&1; then
       echo "PASS unit $unit under Verilator ($(( $(date +%s) - start )) s)"

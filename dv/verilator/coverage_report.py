@@ -67,6 +67,7 @@ def main():
     lines = collections.defaultdict(int)
     branches = collections.defaultdict(int)
     users = collections.defaultdict(int)
+    elsewhere = set()
     for point in points:
         kind = point.get("t")
         if kind == "user":
@@ -74,6 +75,9 @@ def main():
             continue
         name = point.get("f", "")
         if not name.startswith(args.rtl):
+            # RTL named by another path would drop out of the figures unseen
+            if "/" + args.rtl in name:
+                elsewhere.add(name)
             continue
         for number in source_lines(point):
             lines[(name, number)] += point["count"]
@@ -82,6 +86,9 @@ def main():
             branches[key] += point["count"]
 
     status = 0
+    for name in sorted(elsewhere):
+        print(f"not counted, named outside {args.rtl}: {name}")
+        status = 1
     per_file = collections.defaultdict(lambda: [0, 0, 0, 0])
     for (name, _), count in lines.items():
         per_file[name][1] += 1

@@ -15,9 +15,10 @@ done
 status=0
 
 # TOP-LEVEL LIST AT LANES 1
-# The LANES 4 top is too large for a Verilator build on this machine, so every
-# top-level test runs at LANES 1 here and the units whose LANES 4 logic the
-# LANES 1 top does not contain run in their own testbenches below.
+# The C++ compile of the LANES 4 top under Verilator alone outlasts the time
+# this run may take, so every top-level test runs at LANES 1 here, and the
+# units whose LANES 4 logic the LANES 1 top does not contain run in their own
+# testbenches below.
 python3 dv/scripts/run_tests.py --verilator --lanes 1 --build "$build/top" ${JOBS:+--jobs "$JOBS"} \
   --skip dv/verilator/coverage_skip.txt \
   "${selection[@]}" || status=1

@@ -31,15 +31,12 @@ if [ ${#selection[@]} -eq 0 ]; then
   cp -r rtl dv model tools "$tree/"
   printf '#!/usr/bin/env bash\nexec "%s/dv/verilator/vsim" "$@"\n' "$PWD/$tree" >"$tree/tools/sim"
   export VSIM_BUILD=$PWD/$build/units/verilator VSIM_COVERAGE=$PWD/$build/units/data
-  for unit in ${COVERAGE_UNITS-theta fft_lanes4}; do
-    start=$(date +%s)
-    if (cd "$tree" && BUILD=build bash dv/scripts/run_units.sh "$unit") >"$build/units/$unit.log" 2>&1; then
-      echo "PASS unit $unit under Verilator ($(( $(date +%s) - start )) s)"
-    else
-      echo "FAIL unit $unit under Verilator, see $build/units/$unit.log and $tree/build/units/$unit.log"
-      status=1
-    fi
-  done
+  read -r -a units <<<"${COVERAGE_UNITS-theta fft_lanes4}"
+  if [ ${#units[@]} -gt 0 ]; then
+    # The units run side by side, each with its log in $tree/build/units
+    echo "unit testbenches under Verilator:"
+    (cd "$tree" && BUILD=build bash dv/scripts/run_units.sh "${units[@]}") || status=1
+  fi
 fi
 
 # MERGE AND JUDGE

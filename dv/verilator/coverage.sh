@@ -15,9 +15,10 @@ done
 status=0
 
 # TOP-LEVEL LIST AT LANES 1
-# The LANES 4 top is too large for a Verilator build on this machine, so every
-# top-level test runs at LANES 1 here and the units whose LANES 4 logic the
-# LANES 1 top does not contain run in their own testbenches below.
+# The C++ compile of the LANES 4 top under Verilator alone outlasts the time
+# this run may take, so every top-level test runs at LANES 1 here, and the
+# units whose LANES 4 logic the LANES 1 top does not contain run in their own
+# testbenches below.
 python3 dv/scripts/run_tests.py --verilator --lanes 1 --build "$build/top" ${JOBS:+--jobs "$JOBS"} \
   --skip dv/verilator/coverage_skip.txt \
   "${selection[@]}" || status=1
@@ -30,18 +31,12 @@ if [ ${#selection[@]} -eq 0 ]; then
   cp -r rtl dv model tools "$tree/"
   printf '#!/usr/bin/env bash\nexec "%s/dv/verilator/vsim" "$@"\n' "$PWD/$tree" >"$tree/tools/sim"
   export VSIM_BUILD=$PWD/$build/units/verilator VSIM_COVERAGE=$PWD/$build/units/data
-  # The FFT unit testbench stops on its in_last framing assertion under
-  # Verilator in its back-to-back cases, while it passes in the simulator, so
-  # it is left out here until that is understood.
-  for unit in ${COVERAGE_UNITS-theta}; do
-    start=$(date +%s)
-    if (cd "$tree" && BUILD=build bash dv/scripts/run_units.sh "$unit") >"$build/units/$unit.log" 2>&1; then
-      echo "PASS unit $unit under Verilator ($(( $(date +%s) - start )) s)"
-    else
-      echo "FAIL unit $unit under Verilator, see $build/units/$unit.log and $tree/build/units/$unit.log"
-      status=1
-    fi
-  done
+  read -r -a units <<<"${COVERAGE_UNITS-theta fft_lanes4}"
+  if [ ${#units[@]} -gt 0 ]; then
+    # The units run side by side, each with its log in $tree/build/units
+    echo "unit testbenches under Verilator:"
+    (cd "$tree" && BUILD=build bash dv/scripts/run_units.sh "${units[@]}") || status=1
+  fi
 fi
 
 # MERGE AND JUDGE

@@ -38,8 +38,11 @@ module bcpr_fifo_pr_checker #(
   assert property (count == 0 |-> !out_valid);
 
   // HEAD
+  // Held entries are compared with ===. An entry can carry unknown bits in
+  // simulation, for example a bypassed stage 1 transforming a table bank
+  // that was never loaded, and X == X would fail although the head held.
   a_head_hold :
-  assert property (out_valid && !pop |=> out_valid && out_data == $past(out_data))
+  assert property (out_valid && !pop |=> out_valid && out_data === $past(out_data))
   else $error("head changed without a pop");
   a_push_latency :
   assert property (count == 0 && push |-> ##[1:3] out_valid)

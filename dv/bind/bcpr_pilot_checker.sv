@@ -27,9 +27,15 @@ module bcpr_pilot_checker #(
 
   localparam integer PILOT_GAP = 16 / LANES - 1;  // idle cycles between two captures of a segment
 
+  // A reset cycle is one that samples rst_n low. The disable condition reads
+  // rst_n after the edge, so this flag adds the last cycle of a reset.
+  logic reset_cycle_reg;
+
+  always @(posedge clk) reset_cycle_reg <= !rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_cycle_reg);
 
   // Y STREAM RULES
   a_y_start_idle :
@@ -95,8 +101,9 @@ module bcpr_pilot_checker #(
   assert property (y_valid |=> !s2_idle);
   a_idle_w :
   assert property (w_valid |-> !s2_idle);
+  // Reset also makes stage 2 idle.
   a_idle_rise :
-  assert property ($rose(s2_idle) |-> $past(w_valid && w_last))
+  assert property ($rose(s2_idle) && $past(rst_n) |-> $past(w_valid && w_last))
   else $error("s2_idle rose without a last w beat");
   a_idle_fall :
   assert property ($fell(s2_idle) |-> $past(y_valid));

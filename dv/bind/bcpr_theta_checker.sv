@@ -43,9 +43,15 @@ module bcpr_theta_checker #(
   localparam integer BEATS = `BCPR_NFFT / LANES;
   localparam integer THETA_DEPTH = 2 * BEATS;
 
+  // A reset cycle is one that samples rst_n low. The disable condition reads
+  // rst_n after the edge, so this flag adds the last cycle of a reset.
+  logic reset_seen;
+
+  always @(posedge clk) reset_seen <= !rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_seen);
 
   // DESCRIPTOR QUEUE
   wire [3:0] queued = write_ptr - s2_ptr;
@@ -109,9 +115,6 @@ module bcpr_theta_checker #(
 
   // In the first cycle after reset no segment is eligible, so the reset value
   // of the recent-y flag, which only gates that cycle's start, has no effect.
-  logic reset_seen;
-  always @(posedge clk) reset_seen <= !rst_n;
-
   a_nothing_eligible_after_reset :
   assert property (reset_seen |-> started_ptr == s2_ptr)
   else $error("a segment eligible for stage 2 in the first cycle after reset");

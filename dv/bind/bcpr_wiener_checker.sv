@@ -33,9 +33,15 @@ module bcpr_wiener_checker #(
   localparam integer SYMBOL_W = 8 * `BCPR_OUT_SAMPLE_W;
   localparam integer TABLE_WAIT = `BCPR_MAX_WINDOW + 8;  // a LANES 1 access waits out a window
 
+  // A reset cycle is one that samples rst_n low. The disable condition reads
+  // rst_n after the edge, so this flag adds the last cycle of a reset.
+  logic reset_cycle_reg;
+
+  always @(posedge clk) reset_cycle_reg <= !rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_cycle_reg);
 
   // W STREAM RULES
   a_w_flags :

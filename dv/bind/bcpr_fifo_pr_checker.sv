@@ -14,9 +14,15 @@ module bcpr_fifo_pr_checker #(
     input logic                       full
 );
 
+  // A reset cycle is one that samples rst_n low. The disable condition reads
+  // rst_n after the edge, so this flag adds the last cycle of a reset.
+  logic reset_cycle_reg;
+
+  always @(posedge clk) reset_cycle_reg <= !rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_cycle_reg);
 
   // CALLER RULES
   a_push_not_full :
@@ -38,8 +44,11 @@ module bcpr_fifo_pr_checker #(
   assert property (count == 0 |-> !out_valid);
 
   // HEAD
+  // Held entries are compared with ===. An entry can carry unknown bits in
+  // simulation, for example a bypassed stage 1 transforming a table bank
+  // that was never loaded, and X == X would fail although the head held.
   a_head_hold :
-  assert property (out_valid && !pop |=> out_valid && out_data == $past(out_data))
+  assert property (out_valid && !pop |=> out_valid && out_data === $past(out_data))
   else $error("head changed without a pop");
   a_push_latency :
   assert property (count == 0 && push |-> ##[1:3] out_valid)

@@ -38,6 +38,9 @@ module bcpr_apb_checker #(
   else $error("PSLVERR without PREADY");
 
   // MASTER
+  a_penable_in_transfer :
+  assert property (penable |-> psel)
+  else $error("PENABLE without PSEL");
   a_setup_to_access :
   assert property (psel && !penable |=> psel && penable)
   else $error("setup phase not followed by an access phase");

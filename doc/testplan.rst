@@ -1,5 +1,6 @@
 Balikpapan-CPR top-level test plan
-===========================
+==================================
+
 We verify ``bcpr_top`` from the specification alone. Every test is a case
 directory made by ``model/gen.py`` (or by ``dv/scripts/mk_case.py`` for the
 hand-written scenarios in ``dv/tests/cases``), run by one testbench,
@@ -408,66 +409,66 @@ file, and a cover task fails on an unreached cover.
 The output latency bound (1,600 cycles at LANES 4 from a segment's last input
 beat to its first output beat, sink ready) is built from the stage terms
 below. Each proved term is an immediate assertion in a harness under
-``formal/``. The proofs run at reduced sizes through
-``formal/bcpr_defines_small.vh``, and each proved term is also a concurrent
-property in a bound checker, where one exists.
+``formal/``. Most proofs run at reduced sizes through
+``formal/bcpr_defines_small.vh``; the pilot and Wiener terms are proved at
+full size with their data paths left out, since every data path is a fixed
+pipeline and only the control decides when a beat leaves.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Cycles at full size
-     - Scales with
+     - Cycles at full size (LANES 4)
      - How it is obtained
    * - last input beat to last ``fft_in`` beat
-     - 1
-     - fixed
-     - proved, ``latency_seg_buf`` (N = 32, LANES 4, depth 40)
+     - 2
+     - proved, ``latency_seg_buf.bmc`` (N = 32, depth 40)
    * - last ``fft_in`` beat to last bin
-     - 555
-     - N / LANES plus the stage pipelines
-     - design notes, section Latency (the intensity FFT's fixed latency is
-       proved by ``int_fft``)
+     - exactly 552
+     - proved for every block, any input gaps, ``int_fft.prove`` (N = 32,
+       k-induction, exactly 26 there)
    * - last bin to spectrum slot complete
-     - at most 153
-     - N / LANES
-     - design notes, not proved
+     - at most 152
+     - ``latency_fd_mimo.issue`` (N = 32, depth 30, at most 11) and
+       ``latency_fd_mimo.done`` (k-induction, 15 more); the full-size figure
+       rests on gapless bins being the worst case and on the unit testbench,
+       which measures 152
    * - slot complete to first spectrum read
-     - 5
-     - fixed
-     - proved, ``latency_theta`` (N = 32, LANES 4, depth 48)
+     - at most 5
+     - ``latency_theta.bmc`` for one segment, and ``latency_waits.feed``
+       (N = 32, depth 40) for slots completing at the admission interval
    * - first spectrum read to first theta
-     - 3 + 560
-     - the inverse core latency, N / LANES plus its pipelines
-     - 3 proved in ``latency_theta`` with the inverse FFT as a 4-cycle
-       contract; 560 from the design notes
+     - 3 + 554
+     - 3 proved in ``latency_theta.bmc`` with the inverse FFT as a contract;
+       the core's 554 cycles are measured by its unit testbench, not proved
    * - first theta to stage-2 start
-     - 6
-     - fixed
-     - proved, ``latency_theta``
+     - at most 6
+     - ``latency_theta.bmc``, and ``latency_waits.stage2`` (N = 16, depth 60)
+       for a stream of segments, which holds while slots complete at least
+       458 cycles apart
    * - stage-2 start to first y beat
      - 9
-     - fixed
-     - proved, ``latency_theta``
-   * - y to w
-     - at most 27
-     - P and N_d
-     - design notes, not proved
+     - ``latency_theta.bmc``
+   * - first y to first w
+     - at most 47
+     - ``latency_pilot.prove`` (full size, k-induction): exactly
+       floor(s / 4) - m / 4 + 7 + D, with D the y delay of 6 to 20 beats by P
+       and N_d
    * - w to z
-     - 33
-     - fixed
-     - design notes, not proved
+     - exactly 24
+     - ``latency_wiener.prove`` (full size, k-induction)
    * - z beat to its m_axis beat
-     - 7 (LANES 1), 8 (LANES 4)
-     - fixed
-     - 7 proved at LANES 1, ``latency_out`` (window 8, depth 24); the LANES 4
-       figure is checked in simulation only
+     - 8 (7 at LANES 1)
+     - ``latency_out.bmc`` at LANES 1 (window 8, depth 24); the LANES 4 figure
+       is checked in simulation only
 
-The terms add up to 1,360 cycles. Note that the top-level tests measure 1,340
-to 1,400 cycles, so this sum is not yet a bound. The theta terms are proved
-for one segment with stage 2 idle and the output credit covering the window,
-and the wait for the previous segment to leave stage 2 (``s2_idle``) has no
-term yet. Neither has the wait for theta FIFO room.
+The terms add up to 1,362 cycles at LANES 4. The stage-2 hold per segment is
+9 + span + 61 cycles, at most 458, and a theta FIFO reservation is held at
+most 951 cycles, less than two admission intervals, so neither the stage-2
+start nor the theta FIFO room check waits when segments arrive no closer than
+the specification allows. The bound therefore rests on two unproved figures,
+the inverse FFT core's latency and the full-size pairing term, and on the
+bounded depths above.
 
 The proved terms, their harnesses and checkers:
 
@@ -478,15 +479,38 @@ The proved terms, their harnesses and checkers:
      - Property
      - Bound checker
    * - ``latency_seg_buf.bmc``
-     - a complete segment's last beat is on ``fft_in`` one cycle after its
-       last input beat, and a cut segment's padding ends within N / LANES
-       cycles
+     - every last ``fft_in`` beat exactly two cycles after a segment's last
+       input or padding beat, a cut segment's within N / LANES + 1 cycles of
+       the cut, admit one cycle after the start beat is taken or leaves the
+       hold, the first ``fft_in`` beat one cycle after admit
      - ``dv/bind/bcpr_seg_buf_latency_checker.sv``
+   * - ``int_fft.prove``
+     - every block's last bin exactly 26 cycles after its last beat, any
+       input gaps
+     - ``a_bin_latency`` in ``dv/bind/bcpr_fft_checker.sv`` (552 at LANES 4,
+       2,088 at LANES 1)
+   * - ``latency_fd_mimo.issue``, ``latency_fd_mimo.done``
+     - last pair issued within 11 cycles of the last bin, ``spec_done``
+       exactly 15 cycles later
+     - none
    * - ``latency_theta.bmc``
      - slot complete to first spectrum read within 5, first read to first
        inverse FFT output within 3 + L, first theta to stage-2 start within
        6, stage-2 start to first y beat within 9
-     - none yet
+     - none
+   * - ``latency_waits.feed``, ``latency_waits.feed_slack``,
+       ``latency_waits.stage2``
+     - no read wait with slots completing at the admission interval, and no
+       stage-2 wait, over a stream of segments
+     - none
+   * - ``latency_pilot.prove``
+     - first w beat exactly floor(s / 4) - m / 4 + 7 + D cycles after the
+       first y beat, window beats gapless, ``s2_idle`` back the cycle after
+       the last w beat
+     - ``a_first_w_latency`` in ``dv/bind/bcpr_pilot_checker.sv``
+   * - ``latency_wiener.prove``
+     - every w beat leaves as a z beat 24 cycles later with its marks
+     - ``dv/bind/bcpr_wiener_checker.sv``
    * - ``latency_out.bmc``
      - every z beat is on m_axis within 7 cycles with the sink ready (it fails
        at 6)

@@ -34,16 +34,18 @@ named by ``+case=DIR`` and runs ``scenario.txt`` line by line.
        600 to 4,000 cycles
    * - APB master
      - ``bcpr_tb_apb_master.sv``
-     - setup and access phases, waits for PREADY, returns PRDATA and PSLVERR
+     - setup and access phases driven at the falling edge, waits for
+       PREADY, returns PRDATA and PSLVERR
    * - scoreboard
      - ``bcpr_tb_scoreboard.sv``
      - compares every output symbol and its pilot flags with
        ``expected.hex``, checks TLAST on the last beat of each window, checks
        abs(z) against abs(y) of ``expected_y.hex`` and writes ``received.hex``
-   * - checker
-     - ``dv/bind/bcpr_top_checker.sv``
+   * - checkers
+     - ``dv/bind/bcpr_top_checker.sv`` and the unit checkers in ``dv/bind``
      - concurrent assertions and cover points on the ports, bound to
-       ``bcpr_top``
+       ``bcpr_top``, and every unit checker bound to its unit, as in the unit
+       testbenches
    * - runner
      - ``tb_top.sv``
      - scenario commands, reset handling, watchdog, target measurements and
@@ -162,6 +164,11 @@ Checks
   LANES 1 within 1,553), known control outputs, all
   eight pilot flags of a symbol being equal, and quiet ports while
   ``rst_n`` is low.
+- The unit checkers assert the handshakes, FIFOs, stream framing and fixed
+  latencies inside the block in every top-level test. Every checker is
+  disabled in each cycle that samples ``rst_n`` low, the last one included,
+  and compares held data with case equality, so a held unknown value passes
+  and a change to or from it does not.
 - Where the test asks, ``model/snr.py`` compares the output SNR with the
   float64 model (0.1 dB).
 
@@ -348,36 +355,30 @@ Coverage
 
 ``make coverage`` measures line and branch coverage of ``rtl/`` under
 Verilator and reads the cover points above from the same coverage data. The
-top-level tests run on the real ``bcpr_top``. The LANES 4 top is too large to
-build under Verilator on the 24 GB build machine, so the whole top-level list
-runs at LANES 1 instead, and the unit testbenches of the forward and inverse
-FFTs and of the theta unit run at LANES 4 as well, from a copy of the tree in
-which Verilator takes the place of the simulator. These hold the logic that
-only LANES 4 elaborates: the cross-lane FFT stages and the per-lane
-rotations. Verilator builds each top once and every test reuses it.
+top-level tests run on the real ``bcpr_top`` at LANES 1. The LANES 4 top
+does not build under Verilator within the CI time: its C++ compile had built
+2 of its 9 parts after 15 minutes. The unit testbenches that hold the logic
+only LANES 4 elaborates therefore run under Verilator as well: the theta
+unit at LANES 1 and 4 (the per-lane rotations) and the FFT unit at LANES 4
+(the cross-lane FFT stages). The LANES 4 branches of the other units'
+generate blocks are not measured. Verilator builds each top once and every
+test reuses it, and the tests on the macro build run in the simulator only.
 
 A line counts as covered when any instance reached it. The branches are both
 arms of every ``if`` and every ``case`` item. The target is 90 percent of
 lines and of branches, and every cover point of the table above hit at least
-once. The target fails ``make coverage`` when it is missed. The unreached
-lines and branches are written to ``build/coverage/missed.txt``, and the
-annotated sources to ``build/coverage/annotated``.
+once. The target fails ``make coverage`` when it is missed, and so does
+coverage recorded under a path outside ``rtl/``. The unreached lines and
+branches are written to ``build/coverage/missed.txt``, and the annotated
+sources to ``build/coverage/annotated``. Verilator places no line or branch
+points on continuous assignments, so modules built only of those and of
+instances do not appear in the figures, and it counts the lines of constant
+functions that are evaluated only at elaboration.
 
-The top-level tests run under Verilator at LANES 1, and the theta unit
-testbench runs under Verilator at LANES 1 and 4. Two tests and three cover
-points are left out of the coverage run, each with its reason in
-``dv/verilator/coverage_skip.txt``: reset_sides and reset_sides_lanes1 stop
-advancing simulated time under Verilator after a reset that meets an APB
-setup phase, although they pass in the simulator, and the cover points
-``c_reset_output_stalled``, ``c_reset_apb_setup`` and ``c_reset_apb_wait``
-are reached only by them. The FFT unit testbench stops on its ``in_last``
-framing assertion under Verilator in its back-to-back cases, so it is left
-out too, and the cross-lane FFT stages of LANES 4 are not in the figures.
-Verilator places no line or branch points on continuous assignments, so
-modules built only of those and of instances do not appear in the figures.
-The 55 tests that run pass under Verilator and, merged with the theta unit
-testbench, reach 1,795 of 1,858 lines (96.6 percent) and 704 of 725
-branches (97.1 percent). Every other cover point of the table above is hit.
+Processes of the testbench that wait on clock edges drive each signal at
+most once per time step, because Verilator 5.052 can keep the first of two
+nonblocking writes to one signal in one step where the standard keeps the
+last.
 
 These files are excluded, each in ``dv/verilator/coverage.vlt`` with its
 reason:

@@ -19,9 +19,15 @@ module bcpr_fd_mimo_checker #(
 
   localparam integer BEATS = `BCPR_NFFT / LANES;
 
+  // A reset cycle is one that samples rst_n low. The disable condition reads
+  // rst_n after the edge, so this flag adds the last cycle of a reset.
+  logic reset_cycle_reg;
+
+  always @(posedge clk) reset_cycle_reg <= !rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_cycle_reg);
 
   // BIN FRAMING
   int beat_count;
@@ -91,9 +97,14 @@ module bcpr_fd_pair_checker #(
     input logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count
 );
 
+  // last reset cycle
+  logic reset_cycle_reg;
+
+  always @(posedge clk) reset_cycle_reg <= !rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_cycle_reg);
 
   // QUEUE
   a_queue_room :
@@ -139,9 +150,17 @@ module bcpr_fd_ctable_checker #(
     input logic                                 port_access
 );
 
+  // last reset cycle
+  logic reset_cycle_reg;
+
+  always @(posedge clk) reset_cycle_reg <= !rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n); a_banks_apart :
+  default disable iff (!rst_n || reset_cycle_reg);
+
+  // BANK CONFLICTS
+  a_banks_apart :
   assert property (port_access && |rd_en |-> rd_bank != tbl_bank)
   else $error("table port and MIMO read on bank %0d together", rd_bank);
 
@@ -173,9 +192,14 @@ module bcpr_fd_spec_checker #(
   localparam integer SLOTS = `BCPR_SPEC_SLOTS;
   localparam integer READ_ADDR_W = `BCPR_LOG2_NFFT - $clog2(LANES);
 
+  // last reset cycle
+  logic reset_cycle_reg;
+
+  always @(posedge clk) reset_cycle_reg <= !rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_cycle_reg);
 
   // Writes of one slot and reads of another never share a RAM
   a_slot_exclusive :

@@ -10,16 +10,22 @@ module bcpr_fft_ctrl_checker #(
     input wire out_last
 );
 
+  // A reset cycle is one that samples rst_n low. The disable condition reads
+  // rst_n after the edge, so this flag adds the last cycle of a reset.
+  reg reset_cycle_reg;
+
+  always @(posedge clk) reset_cycle_reg <= !rst_n;
+
   // a second operand never meets a difference still waiting to leave
   property p_no_second_while_draining;
-    @(posedge clk) disable iff (!rst_n) !(ev_second && drain);
+    @(posedge clk) disable iff (!rst_n || reset_cycle_reg) !(ev_second && drain);
   endproperty
   a_no_second_while_draining :
   assert property (p_no_second_while_draining)
   else $error("second operand arrived while the tail drains");
 
   property p_markers_exclusive;
-    @(posedge clk) disable iff (!rst_n) !(out_first && out_last);
+    @(posedge clk) disable iff (!rst_n || reset_cycle_reg) !(out_first && out_last);
   endproperty
   a_markers_exclusive :
   assert property (p_markers_exclusive)
@@ -38,6 +44,11 @@ module bcpr_fft_delay_checker #(
     input wire head_valid
 );
 
+  // last reset cycle
+  reg reset_cycle_reg;
+
+  always @(posedge clk) reset_cycle_reg <= !rst_n;
+
   localparam integer COUNT_W = $clog2(DEPTH + 1) + 1;
 
   // a macro FIFO needs a few cycles from push to head
@@ -55,7 +66,7 @@ module bcpr_fft_delay_checker #(
 
   // entries held never exceed the half-span
   property p_occupancy;
-    @(posedge clk) disable iff (!rst_n) occupancy_reg + push - pop <= DEPTH;
+    @(posedge clk) disable iff (!rst_n || reset_cycle_reg) occupancy_reg + push - pop <= DEPTH;
   endproperty
   a_occupancy :
   assert property (p_occupancy)
@@ -63,7 +74,7 @@ module bcpr_fft_delay_checker #(
 
   // the stage reads an entry only once it is there
   property p_pop_has_data;
-    @(posedge clk) disable iff (!rst_n) pop |-> head_valid;
+    @(posedge clk) disable iff (!rst_n || reset_cycle_reg) pop |-> head_valid;
   endproperty
   a_pop_has_data :
   assert property (p_pop_has_data)
@@ -83,6 +94,11 @@ module bcpr_fft_core_checker #(
     input wire out_last
 );
 
+  // last reset cycle
+  reg reset_cycle_reg;
+
+  always @(posedge clk) reset_cycle_reg <= !rst_n;
+
   localparam integer BEATS = 2048 / LANES;
   localparam integer BEAT_W = $clog2(BEATS);
 
@@ -101,28 +117,28 @@ module bcpr_fft_core_checker #(
 
   // in_last marks exactly every 2,048th point
   property p_in_last_framing;
-    @(posedge clk) disable iff (!rst_n) in_valid |-> (in_last == (&in_count_reg));
+    @(posedge clk) disable iff (!rst_n || reset_cycle_reg) in_valid |-> (in_last == (&in_count_reg));
   endproperty
   a_in_last_framing :
   assert property (p_in_last_framing)
   else $error("in_last off the block boundary");
 
   property p_out_first_framing;
-    @(posedge clk) disable iff (!rst_n) out_valid |-> (out_first == (out_count_reg == '0));
+    @(posedge clk) disable iff (!rst_n || reset_cycle_reg) out_valid |-> (out_first == (out_count_reg == '0));
   endproperty
   a_out_first_framing :
   assert property (p_out_first_framing)
   else $error("out_first off the block boundary");
 
   property p_out_last_framing;
-    @(posedge clk) disable iff (!rst_n) out_valid |-> (out_last == (&out_count_reg));
+    @(posedge clk) disable iff (!rst_n || reset_cycle_reg) out_valid |-> (out_last == (&out_count_reg));
   endproperty
   a_out_last_framing :
   assert property (p_out_last_framing)
   else $error("out_last off the block boundary");
 
   property p_markers_valid;
-    @(posedge clk) disable iff (!rst_n) (out_first || out_last) |-> out_valid;
+    @(posedge clk) disable iff (!rst_n || reset_cycle_reg) (out_first || out_last) |-> out_valid;
   endproperty
   a_markers_valid :
   assert property (p_markers_valid)
@@ -148,22 +164,27 @@ module bcpr_int_fft_checker #(
     input wire bin_valid
 );
 
+  // last reset cycle
+  reg reset_cycle_reg;
+
+  always @(posedge clk) reset_cycle_reg <= !rst_n;
+
   property p_cores_lockstep;
-    @(posedge clk) disable iff (!rst_n) (fft0_valid == fft1_valid) && (fft0_last == fft1_last);
+    @(posedge clk) disable iff (!rst_n || reset_cycle_reg) (fft0_valid == fft1_valid) && (fft0_last == fft1_last);
   endproperty
   a_cores_lockstep :
   assert property (p_cores_lockstep)
   else $error("the two forward FFTs left lockstep");
 
   property p_sat_with_beat;
-    @(posedge clk) disable iff (!rst_n) evt_int_sat |-> int_valid;
+    @(posedge clk) disable iff (!rst_n || reset_cycle_reg) evt_int_sat |-> int_valid;
   endproperty
   a_sat_with_beat :
   assert property (p_sat_with_beat)
   else $error("evt_int_sat without an intensity beat");
 
   property p_bin_first_valid;
-    @(posedge clk) disable iff (!rst_n) bin_first |-> bin_valid;
+    @(posedge clk) disable iff (!rst_n || reset_cycle_reg) bin_first |-> bin_valid;
   endproperty
   a_bin_first_valid :
   assert property (p_bin_first_valid)
@@ -173,7 +194,7 @@ module bcpr_int_fft_checker #(
   localparam integer BIN_LAT = (LANES == 4) ? 552 : 2088;
 
   property p_bin_latency;
-    @(posedge clk) disable iff (!rst_n) fft_in_valid && fft_in_last |-> ##BIN_LAT bin_last;
+    @(posedge clk) disable iff (!rst_n || reset_cycle_reg) fft_in_valid && fft_in_last |-> ##BIN_LAT bin_last;
   endproperty
   a_bin_latency :
   assert property (p_bin_latency)

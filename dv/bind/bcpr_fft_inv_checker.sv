@@ -11,9 +11,15 @@ module bcpr_fft_dit_ctrl_checker #(
     input logic drain
 );
 
+  // A reset cycle is one that samples rst_n low. The disable condition reads
+  // rst_n after the edge, so this flag adds the last cycle of a reset.
+  logic reset_cycle_reg;
+
+  always @(posedge clk) reset_cycle_reg <= !rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_cycle_reg);
 
   // a second operand never meets a difference still waiting to leave
   a_no_second_while_draining :

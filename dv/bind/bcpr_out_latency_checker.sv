@@ -13,9 +13,15 @@ module bcpr_out_latency_checker #(
     input logic m_axis_tlast
 );
 
+  // A reset cycle is one that samples rst_n low. The disable condition reads
+  // rst_n after the edge, so this flag adds the last cycle of a reset.
+  logic reset_cycle_reg;
+
+  always @(posedge clk) reset_cycle_reg <= !rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_cycle_reg);
 
   // FIRST-BEAT TIMER
   // A window is timed when the earlier windows have left, and its timer is

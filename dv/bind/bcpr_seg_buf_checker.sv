@@ -37,9 +37,15 @@ module bcpr_seg_buf_checker #(
   localparam int SLOTS = `BCPR_STORE_SLOTS;
   localparam int CREDITS = `BCPR_SPEC_SLOTS;
 
+  // A reset cycle is one that samples rst_n low. The disable condition reads
+  // rst_n after the edge, so this flag adds the last cycle of a reset.
+  logic reset_cycle_reg;
+
+  always @(posedge clk) reset_cycle_reg <= !rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_cycle_reg);
 
   // AXI4-STREAM INPUT
   a_source_hold :

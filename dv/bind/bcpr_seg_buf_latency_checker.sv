@@ -16,9 +16,15 @@ module bcpr_seg_buf_latency_checker #(
   localparam integer COUNT_W = $clog2(BEATS + 1);
   localparam [COUNT_W-1:0] LAST_BEAT = COUNT_W'(BEATS - 1);
 
+  // A reset cycle is one that samples rst_n low. The disable condition reads
+  // rst_n after the edge, so this flag adds the last cycle of a reset.
+  logic reset_cycle_reg;
+
+  always @(posedge clk) reset_cycle_reg <= !rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_cycle_reg);
 
   // SEGMENT MODEL FROM THE PORTS
   logic               open_reg;

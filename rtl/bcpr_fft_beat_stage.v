@@ -12,10 +12,10 @@ module bcpr_fft_beat_stage #(
     input  wire [LANES*2*W-1:0] s_data,
     input  wire                 s_first,
     input  wire                 s_last,
-    output reg                  m_valid,
+    output wire                 m_valid,
     output wire [LANES*2*W-1:0] m_data,
-    output reg                  m_first,
-    output reg                  m_last
+    output wire                 m_first,
+    output wire                 m_last
 );
 
   localparam integer SUM_W = W + 1;
@@ -26,24 +26,31 @@ module bcpr_fft_beat_stage #(
   reg valid_reg;
   reg first_reg;
   reg last_reg;
+  reg m_valid_reg;
+  reg m_first_reg;
+  reg m_last_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_reg <= 1'b0;
-      first_reg <= 1'b0;
-      last_reg  <= 1'b0;
-      m_valid   <= 1'b0;
-      m_first   <= 1'b0;
-      m_last    <= 1'b0;
+      valid_reg   <= 1'b0;
+      first_reg   <= 1'b0;
+      last_reg    <= 1'b0;
+      m_valid_reg <= 1'b0;
+      m_first_reg <= 1'b0;
+      m_last_reg  <= 1'b0;
     end else begin
-      valid_reg <= s_valid;
-      first_reg <= s_first;
-      last_reg  <= s_last;
-      m_valid   <= valid_reg;
-      m_first   <= first_reg;
-      m_last    <= last_reg;
+      valid_reg   <= s_valid;
+      first_reg   <= s_first;
+      last_reg    <= s_last;
+      m_valid_reg <= valid_reg;
+      m_first_reg <= first_reg;
+      m_last_reg  <= last_reg;
     end
   end
+
+  assign m_valid = m_valid_reg;
+  assign m_first = m_first_reg;
+  assign m_last  = m_last_reg;
 
   // BUTTERFLIES
   // Sums and differences of all lanes, as the rounding reads them

@@ -89,7 +89,7 @@ module bcpr_fft_delay #(
       localparam integer LAST_INT = DEPTH - 1;
       localparam [PTR_W-1:0] LAST_PTR = LAST_INT[PTR_W-1:0];
 
-      reg [WIDTH-1:0] mem[0:DEPTH-1];
+      reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
       reg [PTR_W-1:0] wr_ptr_reg;
       reg [PTR_W-1:0] rd_ptr_reg;
       reg [PTR_W:0] count_reg;
@@ -116,12 +116,12 @@ module bcpr_fft_delay #(
 
       always @(posedge clk) begin
         if (push) begin
-          mem[wr_ptr_reg] <= push_data;
+          mem_reg[wr_ptr_reg] <= push_data;
         end
       end
 
       assign head_valid = |count_reg;
-      assign head = mem[rd_ptr_reg];
+      assign head = mem_reg[rd_ptr_reg];
     end
   endgenerate
 

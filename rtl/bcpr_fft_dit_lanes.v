@@ -1,4 +1,4 @@
-// Radix-2 decimation-in-time inverse stage whose butterflies lie inside one beat
+// Inverse radix-2 stage with its butterflies inside one beat
 `include "bcpr_defines.vh"
 
 module bcpr_fft_dit_lanes #(
@@ -11,7 +11,7 @@ module bcpr_fft_dit_lanes #(
     input  wire                            rst_n,
     input  wire                            s_valid,
     input  wire [TRANSFORMS*LANES*2*W-1:0] s_data,
-    output reg                             m_valid,
+    output wire                            m_valid,
     output wire [TRANSFORMS*LANES*2*W-1:0] m_data
 );
 
@@ -19,16 +19,19 @@ module bcpr_fft_dit_lanes #(
   localparam integer PAIRS = TRANSFORMS * LANES / 2;
 
   reg valid_reg;
+  reg m_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_reg <= 1'b0;
-      m_valid   <= 1'b0;
+      valid_reg   <= 1'b0;
+      m_valid_reg <= 1'b0;
     end else begin
-      valid_reg <= s_valid;
-      m_valid   <= valid_reg;
+      valid_reg   <= s_valid;
+      m_valid_reg <= valid_reg;
     end
   end
+
+  assign m_valid = m_valid_reg;
 
   // BUTTERFLIES
   // Of the second operands inside a beat, only the odd ones of half-span 2

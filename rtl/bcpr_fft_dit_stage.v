@@ -1,4 +1,4 @@
-// Elastic radix-2 decimation-in-time inverse stage with delay feedback, factor 1 or j
+// Elastic inverse radix-2 delay-feedback stage, factor 1 or j
 `include "bcpr_defines.vh"
 
 module bcpr_fft_dit_stage #(
@@ -12,7 +12,7 @@ module bcpr_fft_dit_stage #(
     input  wire                            rst_n,
     input  wire                            s_valid,
     input  wire [TRANSFORMS*LANES*2*W-1:0] s_data,
-    output reg                             m_valid,
+    output wire                            m_valid,
     output wire [TRANSFORMS*LANES*2*W-1:0] m_data
 );
 
@@ -42,16 +42,19 @@ module bcpr_fft_dit_stage #(
   wire rotate = (ROTATE != 0) && upper;
 
   reg  op_valid_reg;
+  reg  m_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       op_valid_reg <= 1'b0;
-      m_valid      <= 1'b0;
+      m_valid_reg  <= 1'b0;
     end else begin
       op_valid_reg <= take;
-      m_valid      <= op_valid_reg;
+      m_valid_reg  <= op_valid_reg;
     end
   end
+
+  assign m_valid = m_valid_reg;
 
   // DELAY MEMORY
   // First operands wait here for their pair, then the differences for their

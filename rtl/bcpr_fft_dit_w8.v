@@ -1,4 +1,4 @@
-// Elastic radix-2 decimation-in-time inverse stage with delay feedback and the W8 factors
+// Elastic inverse radix-2 delay-feedback stage with the W8 factors
 `include "bcpr_defines.vh"
 
 module bcpr_fft_dit_w8 #(
@@ -11,7 +11,7 @@ module bcpr_fft_dit_w8 #(
     input  wire                            rst_n,
     input  wire                            s_valid,
     input  wire [TRANSFORMS*LANES*2*W-1:0] s_data,
-    output reg                             m_valid,
+    output wire                            m_valid,
     output wire [TRANSFORMS*LANES*2*W-1:0] m_data
 );
 
@@ -56,6 +56,7 @@ module bcpr_fft_dit_w8 #(
   reg pre_m2_reg;
   reg scale_m2_reg;
   reg op_valid_reg;
+  reg m_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -66,7 +67,7 @@ module bcpr_fft_dit_w8 #(
       pre_m2_reg      <= 1'b0;
       scale_m2_reg    <= 1'b0;
       op_valid_reg    <= 1'b0;
-      m_valid         <= 1'b0;
+      m_valid_reg     <= 1'b0;
     end else begin
       valid_pipe_reg  <= {valid_pipe_reg[0], s_valid};
       take_pipe_reg   <= {take_pipe_reg[0], take};
@@ -75,9 +76,11 @@ module bcpr_fft_dit_w8 #(
       pre_m2_reg      <= factor_m2;
       scale_m2_reg    <= pre_m2_reg;
       op_valid_reg    <= take_pipe_reg[1];
-      m_valid         <= op_valid_reg;
+      m_valid_reg     <= op_valid_reg;
     end
   end
+
+  assign m_valid = m_valid_reg;
 
   wire bf_valid = valid_pipe_reg[1];
   wire bf_take = take_pipe_reg[1];

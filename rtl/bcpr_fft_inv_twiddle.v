@@ -11,7 +11,7 @@ module bcpr_fft_inv_twiddle #(
     input  wire                            rst_n,
     input  wire                            s_valid,
     input  wire [TRANSFORMS*LANES*2*W-1:0] s_data,
-    output reg                             m_valid,
+    output wire                            m_valid,
     output wire [TRANSFORMS*LANES*2*W-1:0] m_data
 );
 
@@ -53,16 +53,19 @@ module bcpr_fft_inv_twiddle #(
   end
 
   reg [PIPE-1:0] valid_pipe_reg;
+  reg            m_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_pipe_reg <= {PIPE{1'b0}};
-      m_valid        <= 1'b0;
+      m_valid_reg    <= 1'b0;
     end else begin
       valid_pipe_reg <= {valid_pipe_reg[PIPE-2:0], s_valid};
-      m_valid        <= valid_pipe_reg[PIPE-1];
+      m_valid_reg    <= valid_pipe_reg[PIPE-1];
     end
   end
+
+  assign m_valid = m_valid_reg;
 
   // LANE DATAPATHS
   genvar lane;

@@ -26,7 +26,8 @@ module bcpr_fft_round #(
   endgenerate
 
   wire round_up = guard & (sticky | floor_part[0]);
-  wire signed [SUM_W-1:0] rounded = {floor_part[FLOOR_W-1], floor_part} + {{(SUM_W - 1) {1'b0}}, round_up};
+  wire signed [SUM_W-1:0] rounded = {floor_part[FLOOR_W-1], floor_part} +
+      {{(SUM_W - 1) {1'b0}}, round_up};
 
   // SATURATION
   // The range check looks at the bits above the output sign instead of

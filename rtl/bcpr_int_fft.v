@@ -15,21 +15,21 @@ module bcpr_int_fft #(
     input wire [             `BCPR_DESC_W-1:0] fft_in_desc,
 
     // BINS
-    output reg                           bin_valid,
-    output reg [LANES*2*`BCPR_FFT_W-1:0] bin_data0,
-    output reg [LANES*2*`BCPR_FFT_W-1:0] bin_data1,
-    output reg                           bin_first,
-    output reg                           bin_last,
-    output reg [       `BCPR_DESC_W-1:0] bin_desc,
+    output wire                           bin_valid,
+    output wire [LANES*2*`BCPR_FFT_W-1:0] bin_data0,
+    output wire [LANES*2*`BCPR_FFT_W-1:0] bin_data1,
+    output wire                           bin_first,
+    output wire                           bin_last,
+    output wire [       `BCPR_DESC_W-1:0] bin_desc,
 
     // INTENSITIES
-    output reg                            int_valid,
+    output wire                           int_valid,
     output wire [LANES*4*`BCPR_INT_W-1:0] int_data,
-    output reg                            int_first,
-    output reg                            int_last,
-    output reg  [       `BCPR_DESC_W-1:0] int_desc,
+    output wire                           int_first,
+    output wire                           int_last,
+    output wire [       `BCPR_DESC_W-1:0] int_desc,
 
-    output reg evt_int_sat
+    output wire evt_int_sat
 );
 
   localparam integer IN_W = `BCPR_IN_W;
@@ -156,28 +156,39 @@ module bcpr_int_fft #(
     end
   endgenerate
 
+  reg                    int_valid_reg;
+  reg                    int_first_reg;
+  reg                    int_last_reg;
+  reg [`BCPR_DESC_W-1:0] int_desc_reg;
+  reg                    evt_int_sat_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      int_valid   <= 1'b0;
-      int_first   <= 1'b0;
-      int_last    <= 1'b0;
-      evt_int_sat <= 1'b0;
+      int_valid_reg   <= 1'b0;
+      int_first_reg   <= 1'b0;
+      int_last_reg    <= 1'b0;
+      evt_int_sat_reg <= 1'b0;
     end else begin
-      int_valid   <= square_valid_reg;
-      int_first   <= square_first_reg;
-      int_last    <= square_last_reg;
-      evt_int_sat <= square_valid_reg && (|entry_sat);
+      int_valid_reg   <= square_valid_reg;
+      int_first_reg   <= square_first_reg;
+      int_last_reg    <= square_last_reg;
+      evt_int_sat_reg <= square_valid_reg && (|entry_sat);
     end
   end
 
   always @(posedge clk) begin
     int_data_reg <= int_next;
     if (square_last_reg) begin
-      int_desc <= desc_reg;
+      int_desc_reg <= desc_reg;
     end
   end
 
-  assign int_data = int_data_reg;
+  assign int_valid   = int_valid_reg;
+  assign int_data    = int_data_reg;
+  assign int_first   = int_first_reg;
+  assign int_last    = int_last_reg;
+  assign int_desc    = int_desc_reg;
+  assign evt_int_sat = evt_int_sat_reg;
 
   // TWO-FOR-ONE PACKING
   // u0 = (2 I16[0], 2 I16[1]) and u1 = (2 I16[2], 2 I16[3]) per lane
@@ -216,9 +227,9 @@ module bcpr_int_fft #(
   ) u_fft0 (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (int_valid),
+      .in_valid (int_valid_reg),
       .in_data  (pack0),
-      .in_last  (int_last),
+      .in_last  (int_last_reg),
       .out_valid(fft0_valid),
       .out_data (fft0_data),
       .out_first(fft0_first),
@@ -231,9 +242,9 @@ module bcpr_int_fft #(
   ) u_fft1 (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (int_valid),
+      .in_valid (int_valid_reg),
       .in_data  (pack1),
-      .in_last  (int_last),
+      .in_last  (int_last_reg),
       .out_valid(fft1_valid),
       .out_data (fft1_data),
       .out_first(fft1_first),
@@ -241,24 +252,38 @@ module bcpr_int_fft #(
   );
 
   // BIN OUTPUT
+  reg                    bin_valid_reg;
+  reg [  FFT_BEAT_W-1:0] bin_data0_reg;
+  reg [  FFT_BEAT_W-1:0] bin_data1_reg;
+  reg                    bin_first_reg;
+  reg                    bin_last_reg;
+  reg [`BCPR_DESC_W-1:0] bin_desc_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      bin_valid <= 1'b0;
-      bin_first <= 1'b0;
-      bin_last  <= 1'b0;
+      bin_valid_reg <= 1'b0;
+      bin_first_reg <= 1'b0;
+      bin_last_reg  <= 1'b0;
     end else begin
-      bin_valid <= fft0_valid;
-      bin_first <= fft0_first;
-      bin_last  <= fft0_last;
+      bin_valid_reg <= fft0_valid;
+      bin_first_reg <= fft0_first;
+      bin_last_reg  <= fft0_last;
     end
   end
 
   always @(posedge clk) begin
-    bin_data0 <= fft0_data;
-    bin_data1 <= fft1_data;
+    bin_data0_reg <= fft0_data;
+    bin_data1_reg <= fft1_data;
     if (fft0_first) begin
-      bin_desc <= desc_reg;
+      bin_desc_reg <= desc_reg;
     end
   end
+
+  assign bin_valid = bin_valid_reg;
+  assign bin_data0 = bin_data0_reg;
+  assign bin_data1 = bin_data1_reg;
+  assign bin_first = bin_first_reg;
+  assign bin_last  = bin_last_reg;
+  assign bin_desc  = bin_desc_reg;
 
 endmodule

@@ -1,4 +1,4 @@
-// Complex products of C row entries with the four intensity spectra, three multiplications each
+// Products of C row entries with the intensity spectra
 `include "bcpr_defines.vh"
 
 module bcpr_fd_mac #(

@@ -1,4 +1,4 @@
-// Pairing buffer that matches bins k and N - k and issues the pairs to the MIMO lanes
+// Pairing of bins k and N - k for the MIMO lanes
 `include "bcpr_defines.vh"
 
 module bcpr_fd_pair #(
@@ -16,13 +16,13 @@ module bcpr_fd_pair #(
     output wire                           in_seg,
 
     // PAIRS TO THE MIMO LANES
-    output reg                                            pair_valid,
-    output reg [           ((LANES == 4) ? 2 : 1)*10-1:0] pair_k,
-    output reg [((LANES == 4) ? 2 : 1)*4*`BCPR_FFT_W-1:0] pair_zk,
-    output reg [((LANES == 4) ? 2 : 1)*4*`BCPR_FFT_W-1:0] pair_zn,
-    output reg                                            pair_seg,
-    output reg                                            pair_last,
-    output reg                                            pair_half
+    output wire                                            pair_valid,
+    output wire [           ((LANES == 4) ? 2 : 1)*10-1:0] pair_k,
+    output wire [((LANES == 4) ? 2 : 1)*4*`BCPR_FFT_W-1:0] pair_zk,
+    output wire [((LANES == 4) ? 2 : 1)*4*`BCPR_FFT_W-1:0] pair_zn,
+    output wire                                            pair_seg,
+    output wire                                            pair_last,
+    output wire                                            pair_half
 );
 
   localparam integer PAIRS = (LANES == 4) ? 2 : 1;
@@ -353,21 +353,38 @@ module bcpr_fd_pair #(
 
   assign queue_pop = queue_valid && item_done;
 
+  // PAIR OUTPUT
+  reg                         pair_valid_reg;
+  reg [         PAIRS*10-1:0] pair_k_reg;
+  reg [PAIRS*2*COMPLEX_W-1:0] pair_zk_reg;
+  reg [PAIRS*2*COMPLEX_W-1:0] pair_zn_reg;
+  reg                         pair_seg_reg;
+  reg                         pair_last_reg;
+  reg                         pair_half_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      pair_valid <= 1'b0;
+      pair_valid_reg <= 1'b0;
     end else begin
-      pair_valid <= queue_valid;
+      pair_valid_reg <= queue_valid;
     end
   end
 
   always @(posedge clk) begin
-    pair_k    <= issue_k;
-    pair_zk   <= issue_zk;
-    pair_zn   <= issue_zn;
-    pair_seg  <= item_seg;
-    pair_last <= item_last && item_done;
-    pair_half <= (LANES == 1) && phase_reg;
+    pair_k_reg    <= issue_k;
+    pair_zk_reg   <= issue_zk;
+    pair_zn_reg   <= issue_zn;
+    pair_seg_reg  <= item_seg;
+    pair_last_reg <= item_last && item_done;
+    pair_half_reg <= (LANES == 1) && phase_reg;
   end
+
+  assign pair_valid = pair_valid_reg;
+  assign pair_k     = pair_k_reg;
+  assign pair_zk    = pair_zk_reg;
+  assign pair_zn    = pair_zn_reg;
+  assign pair_seg   = pair_seg_reg;
+  assign pair_last  = pair_last_reg;
+  assign pair_half  = pair_half_reg;
 
 endmodule

@@ -1,4 +1,4 @@
-// Repacking of shifted output pairs into the inverse-FFT spectra at bins k and N - k
+// Repacking of shifted pairs into the inverse-FFT spectra
 `include "bcpr_defines.vh"
 
 module bcpr_fd_repack #(
@@ -10,8 +10,8 @@ module bcpr_fd_repack #(
     input wire                                special,  // bins 0 and 1,024
     input wire                                odd,      // odd m, bin 1,024 negated
 
-    output reg [SPECTRA*2*`BCPR_IFFT_W-1:0] yk,  // Y1 over Y0 at bin k
-    output reg [SPECTRA*2*`BCPR_IFFT_W-1:0] yn   // Y1 over Y0 at bin N - k
+    output wire [SPECTRA*2*`BCPR_IFFT_W-1:0] yk,  // Y1 over Y0 at bin k
+    output wire [SPECTRA*2*`BCPR_IFFT_W-1:0] yn   // Y1 over Y0 at bin N - k
 );
 
   localparam integer TW = `BCPR_IFFT_W;
@@ -26,6 +26,9 @@ module bcpr_fd_repack #(
       end
     end
   endfunction
+
+  reg [SPECTRA*2*TW-1:0] yk_reg;
+  reg [SPECTRA*2*TW-1:0] yn_reg;
 
   genvar spectrum;
   generate
@@ -67,10 +70,13 @@ module bcpr_fd_repack #(
 
       // SATURATION
       always @(posedge clk) begin
-        yk[2*TW*spectrum+:2*TW] <= {saturate(k_imag_reg), saturate(k_real_reg)};
-        yn[2*TW*spectrum+:2*TW] <= {saturate(n_imag_reg), saturate(n_real_reg)};
+        yk_reg[2*TW*spectrum+:2*TW] <= {saturate(k_imag_reg), saturate(k_real_reg)};
+        yn_reg[2*TW*spectrum+:2*TW] <= {saturate(n_imag_reg), saturate(n_real_reg)};
       end
     end
   endgenerate
+
+  assign yk = yk_reg;
+  assign yn = yn_reg;
 
 endmodule

@@ -1,4 +1,4 @@
-// Final add of a carry-save pair with convergent rounding by a power of two and saturation
+// Carry-save final add with convergent rounding and saturation
 module bcpr_fd_round #(
     parameter integer IN_W    = 38,
     parameter integer SHIFT   = 7,
@@ -9,7 +9,7 @@ module bcpr_fd_round #(
 
     input  wire [ IN_W-1:0] sum,
     input  wire [ IN_W-1:0] carry,
-    output reg  [OUT_W-1:0] result  // two cycles after sum and carry
+    output wire [OUT_W-1:0] result  // two cycles after sum and carry
 );
 
   localparam integer HIGH_W = IN_W - SPLIT_W;
@@ -44,13 +44,16 @@ module bcpr_fd_round #(
   wire [QUOTIENT_W-1:0] quotient = {high_total, low_quotient_reg};
   wire high_ones = &quotient[QUOTIENT_W-1:OUT_W-1];
   wire high_zeros = ~|quotient[QUOTIENT_W-1:OUT_W-1];
+  reg [OUT_W-1:0] result_reg;
 
   always @(posedge clk) begin
     if (high_ones || high_zeros) begin
-      result <= {quotient[OUT_W-1:1], quotient[0] && !tie_reg};
+      result_reg <= {quotient[OUT_W-1:1], quotient[0] && !tie_reg};
     end else begin
-      result <= {quotient[QUOTIENT_W-1], {(OUT_W - 1) {!quotient[QUOTIENT_W-1]}}};
+      result_reg <= {quotient[QUOTIENT_W-1], {(OUT_W - 1) {!quotient[QUOTIENT_W-1]}}};
     end
   end
+
+  assign result = result_reg;
 
 endmodule

@@ -1,4 +1,4 @@
-// Linear phase E(k m mod 2048) applied to the MIMO outputs of a bin, three multiplications each
+// Linear phase applied to the MIMO outputs of a bin
 `include "bcpr_defines.vh"
 
 module bcpr_fd_shift #(

@@ -1,4 +1,4 @@
-// Three spectrum slots banked by bit-reversed bin, written in pair order and read by beat
+// Spectrum slots banked by bit-reversed bin
 `include "bcpr_defines.vh"
 
 module bcpr_fd_spec #(
@@ -17,8 +17,8 @@ module bcpr_fd_spec #(
     input  wire                                     rd_en,
     input  wire [                              1:0] rd_slot,
     input  wire [`BCPR_LOG2_NFFT-$clog2(LANES)-1:0] rd_addr,
-    output reg  [         LANES*2*`BCPR_IFFT_W-1:0] rd_data0,
-    output reg  [         LANES*2*`BCPR_IFFT_W-1:0] rd_data1
+    output wire [         LANES*2*`BCPR_IFFT_W-1:0] rd_data0,
+    output wire [         LANES*2*`BCPR_IFFT_W-1:0] rd_data1
 );
 
   localparam integer SLOTS = `BCPR_SPEC_SLOTS;
@@ -151,6 +151,9 @@ module bcpr_fd_spec #(
     end
   end
 
+  reg [LANES*Y_W-1:0] rd_data0_reg;
+  reg [LANES*Y_W-1:0] rd_data1_reg;
+
   genvar lane;
   generate
     if (LANES == 4) begin : g_data4
@@ -158,8 +161,8 @@ module bcpr_fd_spec #(
         wire [WORD_W-1:0] word = slot_words[lane*WORD_W+:WORD_W];
 
         always @(posedge clk) begin
-          rd_data0[lane*Y_W+:Y_W] <= word[Y_W-1:0];
-          rd_data1[lane*Y_W+:Y_W] <= word[WORD_W-1:Y_W];
+          rd_data0_reg[lane*Y_W+:Y_W] <= word[Y_W-1:0];
+          rd_data1_reg[lane*Y_W+:Y_W] <= word[WORD_W-1:Y_W];
         end
       end
     end else begin : g_data1
@@ -174,10 +177,13 @@ module bcpr_fd_spec #(
       wire [WORD_W-1:0] word = read_bank_reg ? slot_words[WORD_W+:WORD_W] : slot_words[0+:WORD_W];
 
       always @(posedge clk) begin
-        rd_data0 <= word[Y_W-1:0];
-        rd_data1 <= word[WORD_W-1:Y_W];
+        rd_data0_reg <= word[Y_W-1:0];
+        rd_data1_reg <= word[WORD_W-1:Y_W];
       end
     end
   endgenerate
+
+  assign rd_data0 = rd_data0_reg;
+  assign rd_data1 = rd_data1_reg;
 
 endmodule

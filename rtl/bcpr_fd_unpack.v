@@ -1,4 +1,4 @@
-// Unpacking of two packed spectra into four intensity spectra for one bin pair
+// Unpacking of two packed spectra into four intensity spectra
 `include "bcpr_defines.vh"
 
 module bcpr_fd_unpack (
@@ -8,7 +8,7 @@ module bcpr_fd_unpack (
     input wire [4*`BCPR_FFT_W-1:0] zn,      // Z1 over Z0 at bin N - k
     input wire                     special, // bins 0 and 1,024
 
-    output reg [4*2*(`BCPR_FFT_W+1)-1:0] f
+    output wire [4*2*(`BCPR_FFT_W+1)-1:0] f
 );
 
   localparam integer ZW = `BCPR_FFT_W;
@@ -41,6 +41,8 @@ module bcpr_fd_unpack (
     end
   endfunction
 
+  reg [4*2*FW-1:0] f_reg;
+
   genvar spectrum;
   generate
     for (spectrum = 0; spectrum < 2; spectrum = spectrum + 1) begin : g_spectrum
@@ -52,18 +54,20 @@ module bcpr_fd_unpack (
       // F(2 spectrum) from A, F(2 spectrum + 1) from B
       always @(posedge clk) begin
         if (special) begin
-          f[4*FW*spectrum+:FW]      <= {k_real[ZW-1], k_real};
-          f[4*FW*spectrum+FW+:FW]   <= {n_real[ZW-1], n_real};
-          f[4*FW*spectrum+2*FW+:FW] <= {k_imag[ZW-1], k_imag};
-          f[4*FW*spectrum+3*FW+:FW] <= {n_imag[ZW-1], n_imag};
+          f_reg[4*FW*spectrum+:FW]      <= {k_real[ZW-1], k_real};
+          f_reg[4*FW*spectrum+FW+:FW]   <= {n_real[ZW-1], n_real};
+          f_reg[4*FW*spectrum+2*FW+:FW] <= {k_imag[ZW-1], k_imag};
+          f_reg[4*FW*spectrum+3*FW+:FW] <= {n_imag[ZW-1], n_imag};
         end else begin
-          f[4*FW*spectrum+:FW]      <= half_sum(k_real, n_real);
-          f[4*FW*spectrum+FW+:FW]   <= half_difference(k_imag, n_imag);
-          f[4*FW*spectrum+2*FW+:FW] <= half_sum(k_imag, n_imag);
-          f[4*FW*spectrum+3*FW+:FW] <= half_difference(n_real, k_real);
+          f_reg[4*FW*spectrum+:FW]      <= half_sum(k_real, n_real);
+          f_reg[4*FW*spectrum+FW+:FW]   <= half_difference(k_imag, n_imag);
+          f_reg[4*FW*spectrum+2*FW+:FW] <= half_sum(k_imag, n_imag);
+          f_reg[4*FW*spectrum+3*FW+:FW] <= half_difference(n_real, k_real);
         end
       end
     end
   endgenerate
+
+  assign f = f_reg;
 
 endmodule

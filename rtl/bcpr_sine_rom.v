@@ -4,1046 +4,1052 @@
 module bcpr_sine_rom (
     input  wire        clk,
     input  wire [ 8:0] addr,
-    output reg  [14:0] value,
-    output reg  [ 6:0] step    // T[j + 1] - T[j], zero at j = 256
+    output wire [14:0] value,
+    output wire [ 6:0] step    // T[j + 1] - T[j], zero at j = 256
 );
 
   // T[j] = round(16384 sin(pi j / 512)), j = 0 to 256
+  reg [14:0] value_reg;
+  reg [ 6:0] step_reg;
+
   always @(posedge clk) begin
     case (addr)
       9'd0: begin
-        value <= 15'd0;
-        step  <= 7'd101;
+        value_reg <= 15'd0;
+        step_reg  <= 7'd101;
       end
       9'd1: begin
-        value <= 15'd101;
-        step  <= 7'd100;
+        value_reg <= 15'd101;
+        step_reg  <= 7'd100;
       end
       9'd2: begin
-        value <= 15'd201;
-        step  <= 7'd101;
+        value_reg <= 15'd201;
+        step_reg  <= 7'd101;
       end
       9'd3: begin
-        value <= 15'd302;
-        step  <= 7'd100;
+        value_reg <= 15'd302;
+        step_reg  <= 7'd100;
       end
       9'd4: begin
-        value <= 15'd402;
-        step  <= 7'd101;
+        value_reg <= 15'd402;
+        step_reg  <= 7'd101;
       end
       9'd5: begin
-        value <= 15'd503;
-        step  <= 7'd100;
+        value_reg <= 15'd503;
+        step_reg  <= 7'd100;
       end
       9'd6: begin
-        value <= 15'd603;
-        step  <= 7'd101;
+        value_reg <= 15'd603;
+        step_reg  <= 7'd101;
       end
       9'd7: begin
-        value <= 15'd704;
-        step  <= 7'd100;
+        value_reg <= 15'd704;
+        step_reg  <= 7'd100;
       end
       9'd8: begin
-        value <= 15'd804;
-        step  <= 7'd100;
+        value_reg <= 15'd804;
+        step_reg  <= 7'd100;
       end
       9'd9: begin
-        value <= 15'd904;
-        step  <= 7'd101;
+        value_reg <= 15'd904;
+        step_reg  <= 7'd101;
       end
       9'd10: begin
-        value <= 15'd1005;
-        step  <= 7'd100;
+        value_reg <= 15'd1005;
+        step_reg  <= 7'd100;
       end
       9'd11: begin
-        value <= 15'd1105;
-        step  <= 7'd100;
+        value_reg <= 15'd1105;
+        step_reg  <= 7'd100;
       end
       9'd12: begin
-        value <= 15'd1205;
-        step  <= 7'd101;
+        value_reg <= 15'd1205;
+        step_reg  <= 7'd101;
       end
       9'd13: begin
-        value <= 15'd1306;
-        step  <= 7'd100;
+        value_reg <= 15'd1306;
+        step_reg  <= 7'd100;
       end
       9'd14: begin
-        value <= 15'd1406;
-        step  <= 7'd100;
+        value_reg <= 15'd1406;
+        step_reg  <= 7'd100;
       end
       9'd15: begin
-        value <= 15'd1506;
-        step  <= 7'd100;
+        value_reg <= 15'd1506;
+        step_reg  <= 7'd100;
       end
       9'd16: begin
-        value <= 15'd1606;
-        step  <= 7'd100;
+        value_reg <= 15'd1606;
+        step_reg  <= 7'd100;
       end
       9'd17: begin
-        value <= 15'd1706;
-        step  <= 7'd100;
+        value_reg <= 15'd1706;
+        step_reg  <= 7'd100;
       end
       9'd18: begin
-        value <= 15'd1806;
-        step  <= 7'd100;
+        value_reg <= 15'd1806;
+        step_reg  <= 7'd100;
       end
       9'd19: begin
-        value <= 15'd1906;
-        step  <= 7'd100;
+        value_reg <= 15'd1906;
+        step_reg  <= 7'd100;
       end
       9'd20: begin
-        value <= 15'd2006;
-        step  <= 7'd99;
+        value_reg <= 15'd2006;
+        step_reg  <= 7'd99;
       end
       9'd21: begin
-        value <= 15'd2105;
-        step  <= 7'd100;
+        value_reg <= 15'd2105;
+        step_reg  <= 7'd100;
       end
       9'd22: begin
-        value <= 15'd2205;
-        step  <= 7'd100;
+        value_reg <= 15'd2205;
+        step_reg  <= 7'd100;
       end
       9'd23: begin
-        value <= 15'd2305;
-        step  <= 7'd99;
+        value_reg <= 15'd2305;
+        step_reg  <= 7'd99;
       end
       9'd24: begin
-        value <= 15'd2404;
-        step  <= 7'd99;
+        value_reg <= 15'd2404;
+        step_reg  <= 7'd99;
       end
       9'd25: begin
-        value <= 15'd2503;
-        step  <= 7'd100;
+        value_reg <= 15'd2503;
+        step_reg  <= 7'd100;
       end
       9'd26: begin
-        value <= 15'd2603;
-        step  <= 7'd99;
+        value_reg <= 15'd2603;
+        step_reg  <= 7'd99;
       end
       9'd27: begin
-        value <= 15'd2702;
-        step  <= 7'd99;
+        value_reg <= 15'd2702;
+        step_reg  <= 7'd99;
       end
       9'd28: begin
-        value <= 15'd2801;
-        step  <= 7'd99;
+        value_reg <= 15'd2801;
+        step_reg  <= 7'd99;
       end
       9'd29: begin
-        value <= 15'd2900;
-        step  <= 7'd99;
+        value_reg <= 15'd2900;
+        step_reg  <= 7'd99;
       end
       9'd30: begin
-        value <= 15'd2999;
-        step  <= 7'd99;
+        value_reg <= 15'd2999;
+        step_reg  <= 7'd99;
       end
       9'd31: begin
-        value <= 15'd3098;
-        step  <= 7'd98;
+        value_reg <= 15'd3098;
+        step_reg  <= 7'd98;
       end
       9'd32: begin
-        value <= 15'd3196;
-        step  <= 7'd99;
+        value_reg <= 15'd3196;
+        step_reg  <= 7'd99;
       end
       9'd33: begin
-        value <= 15'd3295;
-        step  <= 7'd98;
+        value_reg <= 15'd3295;
+        step_reg  <= 7'd98;
       end
       9'd34: begin
-        value <= 15'd3393;
-        step  <= 7'd99;
+        value_reg <= 15'd3393;
+        step_reg  <= 7'd99;
       end
       9'd35: begin
-        value <= 15'd3492;
-        step  <= 7'd98;
+        value_reg <= 15'd3492;
+        step_reg  <= 7'd98;
       end
       9'd36: begin
-        value <= 15'd3590;
-        step  <= 7'd98;
+        value_reg <= 15'd3590;
+        step_reg  <= 7'd98;
       end
       9'd37: begin
-        value <= 15'd3688;
-        step  <= 7'd98;
+        value_reg <= 15'd3688;
+        step_reg  <= 7'd98;
       end
       9'd38: begin
-        value <= 15'd3786;
-        step  <= 7'd97;
+        value_reg <= 15'd3786;
+        step_reg  <= 7'd97;
       end
       9'd39: begin
-        value <= 15'd3883;
-        step  <= 7'd98;
+        value_reg <= 15'd3883;
+        step_reg  <= 7'd98;
       end
       9'd40: begin
-        value <= 15'd3981;
-        step  <= 7'd97;
+        value_reg <= 15'd3981;
+        step_reg  <= 7'd97;
       end
       9'd41: begin
-        value <= 15'd4078;
-        step  <= 7'd98;
+        value_reg <= 15'd4078;
+        step_reg  <= 7'd98;
       end
       9'd42: begin
-        value <= 15'd4176;
-        step  <= 7'd97;
+        value_reg <= 15'd4176;
+        step_reg  <= 7'd97;
       end
       9'd43: begin
-        value <= 15'd4273;
-        step  <= 7'd97;
+        value_reg <= 15'd4273;
+        step_reg  <= 7'd97;
       end
       9'd44: begin
-        value <= 15'd4370;
-        step  <= 7'd97;
+        value_reg <= 15'd4370;
+        step_reg  <= 7'd97;
       end
       9'd45: begin
-        value <= 15'd4467;
-        step  <= 7'd96;
+        value_reg <= 15'd4467;
+        step_reg  <= 7'd96;
       end
       9'd46: begin
-        value <= 15'd4563;
-        step  <= 7'd97;
+        value_reg <= 15'd4563;
+        step_reg  <= 7'd97;
       end
       9'd47: begin
-        value <= 15'd4660;
-        step  <= 7'd96;
+        value_reg <= 15'd4660;
+        step_reg  <= 7'd96;
       end
       9'd48: begin
-        value <= 15'd4756;
-        step  <= 7'd96;
+        value_reg <= 15'd4756;
+        step_reg  <= 7'd96;
       end
       9'd49: begin
-        value <= 15'd4852;
-        step  <= 7'd96;
+        value_reg <= 15'd4852;
+        step_reg  <= 7'd96;
       end
       9'd50: begin
-        value <= 15'd4948;
-        step  <= 7'd96;
+        value_reg <= 15'd4948;
+        step_reg  <= 7'd96;
       end
       9'd51: begin
-        value <= 15'd5044;
-        step  <= 7'd95;
+        value_reg <= 15'd5044;
+        step_reg  <= 7'd95;
       end
       9'd52: begin
-        value <= 15'd5139;
-        step  <= 7'd96;
+        value_reg <= 15'd5139;
+        step_reg  <= 7'd96;
       end
       9'd53: begin
-        value <= 15'd5235;
-        step  <= 7'd95;
+        value_reg <= 15'd5235;
+        step_reg  <= 7'd95;
       end
       9'd54: begin
-        value <= 15'd5330;
-        step  <= 7'd95;
+        value_reg <= 15'd5330;
+        step_reg  <= 7'd95;
       end
       9'd55: begin
-        value <= 15'd5425;
-        step  <= 7'd95;
+        value_reg <= 15'd5425;
+        step_reg  <= 7'd95;
       end
       9'd56: begin
-        value <= 15'd5520;
-        step  <= 7'd94;
+        value_reg <= 15'd5520;
+        step_reg  <= 7'd94;
       end
       9'd57: begin
-        value <= 15'd5614;
-        step  <= 7'd94;
+        value_reg <= 15'd5614;
+        step_reg  <= 7'd94;
       end
       9'd58: begin
-        value <= 15'd5708;
-        step  <= 7'd95;
+        value_reg <= 15'd5708;
+        step_reg  <= 7'd95;
       end
       9'd59: begin
-        value <= 15'd5803;
-        step  <= 7'd94;
+        value_reg <= 15'd5803;
+        step_reg  <= 7'd94;
       end
       9'd60: begin
-        value <= 15'd5897;
-        step  <= 7'd93;
+        value_reg <= 15'd5897;
+        step_reg  <= 7'd93;
       end
       9'd61: begin
-        value <= 15'd5990;
-        step  <= 7'd94;
+        value_reg <= 15'd5990;
+        step_reg  <= 7'd94;
       end
       9'd62: begin
-        value <= 15'd6084;
-        step  <= 7'd93;
+        value_reg <= 15'd6084;
+        step_reg  <= 7'd93;
       end
       9'd63: begin
-        value <= 15'd6177;
-        step  <= 7'd93;
+        value_reg <= 15'd6177;
+        step_reg  <= 7'd93;
       end
       9'd64: begin
-        value <= 15'd6270;
-        step  <= 7'd93;
+        value_reg <= 15'd6270;
+        step_reg  <= 7'd93;
       end
       9'd65: begin
-        value <= 15'd6363;
-        step  <= 7'd92;
+        value_reg <= 15'd6363;
+        step_reg  <= 7'd92;
       end
       9'd66: begin
-        value <= 15'd6455;
-        step  <= 7'd92;
+        value_reg <= 15'd6455;
+        step_reg  <= 7'd92;
       end
       9'd67: begin
-        value <= 15'd6547;
-        step  <= 7'd92;
+        value_reg <= 15'd6547;
+        step_reg  <= 7'd92;
       end
       9'd68: begin
-        value <= 15'd6639;
-        step  <= 7'd92;
+        value_reg <= 15'd6639;
+        step_reg  <= 7'd92;
       end
       9'd69: begin
-        value <= 15'd6731;
-        step  <= 7'd92;
+        value_reg <= 15'd6731;
+        step_reg  <= 7'd92;
       end
       9'd70: begin
-        value <= 15'd6823;
-        step  <= 7'd91;
+        value_reg <= 15'd6823;
+        step_reg  <= 7'd91;
       end
       9'd71: begin
-        value <= 15'd6914;
-        step  <= 7'd91;
+        value_reg <= 15'd6914;
+        step_reg  <= 7'd91;
       end
       9'd72: begin
-        value <= 15'd7005;
-        step  <= 7'd91;
+        value_reg <= 15'd7005;
+        step_reg  <= 7'd91;
       end
       9'd73: begin
-        value <= 15'd7096;
-        step  <= 7'd90;
+        value_reg <= 15'd7096;
+        step_reg  <= 7'd90;
       end
       9'd74: begin
-        value <= 15'd7186;
-        step  <= 7'd90;
+        value_reg <= 15'd7186;
+        step_reg  <= 7'd90;
       end
       9'd75: begin
-        value <= 15'd7276;
-        step  <= 7'd90;
+        value_reg <= 15'd7276;
+        step_reg  <= 7'd90;
       end
       9'd76: begin
-        value <= 15'd7366;
-        step  <= 7'd90;
+        value_reg <= 15'd7366;
+        step_reg  <= 7'd90;
       end
       9'd77: begin
-        value <= 15'd7456;
-        step  <= 7'd89;
+        value_reg <= 15'd7456;
+        step_reg  <= 7'd89;
       end
       9'd78: begin
-        value <= 15'd7545;
-        step  <= 7'd90;
+        value_reg <= 15'd7545;
+        step_reg  <= 7'd90;
       end
       9'd79: begin
-        value <= 15'd7635;
-        step  <= 7'd88;
+        value_reg <= 15'd7635;
+        step_reg  <= 7'd88;
       end
       9'd80: begin
-        value <= 15'd7723;
-        step  <= 7'd89;
+        value_reg <= 15'd7723;
+        step_reg  <= 7'd89;
       end
       9'd81: begin
-        value <= 15'd7812;
-        step  <= 7'd88;
+        value_reg <= 15'd7812;
+        step_reg  <= 7'd88;
       end
       9'd82: begin
-        value <= 15'd7900;
-        step  <= 7'd88;
+        value_reg <= 15'd7900;
+        step_reg  <= 7'd88;
       end
       9'd83: begin
-        value <= 15'd7988;
-        step  <= 7'd88;
+        value_reg <= 15'd7988;
+        step_reg  <= 7'd88;
       end
       9'd84: begin
-        value <= 15'd8076;
-        step  <= 7'd87;
+        value_reg <= 15'd8076;
+        step_reg  <= 7'd87;
       end
       9'd85: begin
-        value <= 15'd8163;
-        step  <= 7'd87;
+        value_reg <= 15'd8163;
+        step_reg  <= 7'd87;
       end
       9'd86: begin
-        value <= 15'd8250;
-        step  <= 7'd87;
+        value_reg <= 15'd8250;
+        step_reg  <= 7'd87;
       end
       9'd87: begin
-        value <= 15'd8337;
-        step  <= 7'd86;
+        value_reg <= 15'd8337;
+        step_reg  <= 7'd86;
       end
       9'd88: begin
-        value <= 15'd8423;
-        step  <= 7'd86;
+        value_reg <= 15'd8423;
+        step_reg  <= 7'd86;
       end
       9'd89: begin
-        value <= 15'd8509;
-        step  <= 7'd86;
+        value_reg <= 15'd8509;
+        step_reg  <= 7'd86;
       end
       9'd90: begin
-        value <= 15'd8595;
-        step  <= 7'd85;
+        value_reg <= 15'd8595;
+        step_reg  <= 7'd85;
       end
       9'd91: begin
-        value <= 15'd8680;
-        step  <= 7'd85;
+        value_reg <= 15'd8680;
+        step_reg  <= 7'd85;
       end
       9'd92: begin
-        value <= 15'd8765;
-        step  <= 7'd85;
+        value_reg <= 15'd8765;
+        step_reg  <= 7'd85;
       end
       9'd93: begin
-        value <= 15'd8850;
-        step  <= 7'd85;
+        value_reg <= 15'd8850;
+        step_reg  <= 7'd85;
       end
       9'd94: begin
-        value <= 15'd8935;
-        step  <= 7'd84;
+        value_reg <= 15'd8935;
+        step_reg  <= 7'd84;
       end
       9'd95: begin
-        value <= 15'd9019;
-        step  <= 7'd83;
+        value_reg <= 15'd9019;
+        step_reg  <= 7'd83;
       end
       9'd96: begin
-        value <= 15'd9102;
-        step  <= 7'd84;
+        value_reg <= 15'd9102;
+        step_reg  <= 7'd84;
       end
       9'd97: begin
-        value <= 15'd9186;
-        step  <= 7'd83;
+        value_reg <= 15'd9186;
+        step_reg  <= 7'd83;
       end
       9'd98: begin
-        value <= 15'd9269;
-        step  <= 7'd83;
+        value_reg <= 15'd9269;
+        step_reg  <= 7'd83;
       end
       9'd99: begin
-        value <= 15'd9352;
-        step  <= 7'd82;
+        value_reg <= 15'd9352;
+        step_reg  <= 7'd82;
       end
       9'd100: begin
-        value <= 15'd9434;
-        step  <= 7'd82;
+        value_reg <= 15'd9434;
+        step_reg  <= 7'd82;
       end
       9'd101: begin
-        value <= 15'd9516;
-        step  <= 7'd82;
+        value_reg <= 15'd9516;
+        step_reg  <= 7'd82;
       end
       9'd102: begin
-        value <= 15'd9598;
-        step  <= 7'd81;
+        value_reg <= 15'd9598;
+        step_reg  <= 7'd81;
       end
       9'd103: begin
-        value <= 15'd9679;
-        step  <= 7'd81;
+        value_reg <= 15'd9679;
+        step_reg  <= 7'd81;
       end
       9'd104: begin
-        value <= 15'd9760;
-        step  <= 7'd81;
+        value_reg <= 15'd9760;
+        step_reg  <= 7'd81;
       end
       9'd105: begin
-        value <= 15'd9841;
-        step  <= 7'd80;
+        value_reg <= 15'd9841;
+        step_reg  <= 7'd80;
       end
       9'd106: begin
-        value <= 15'd9921;
-        step  <= 7'd80;
+        value_reg <= 15'd9921;
+        step_reg  <= 7'd80;
       end
       9'd107: begin
-        value <= 15'd10001;
-        step  <= 7'd79;
+        value_reg <= 15'd10001;
+        step_reg  <= 7'd79;
       end
       9'd108: begin
-        value <= 15'd10080;
-        step  <= 7'd79;
+        value_reg <= 15'd10080;
+        step_reg  <= 7'd79;
       end
       9'd109: begin
-        value <= 15'd10159;
-        step  <= 7'd79;
+        value_reg <= 15'd10159;
+        step_reg  <= 7'd79;
       end
       9'd110: begin
-        value <= 15'd10238;
-        step  <= 7'd78;
+        value_reg <= 15'd10238;
+        step_reg  <= 7'd78;
       end
       9'd111: begin
-        value <= 15'd10316;
-        step  <= 7'd78;
+        value_reg <= 15'd10316;
+        step_reg  <= 7'd78;
       end
       9'd112: begin
-        value <= 15'd10394;
-        step  <= 7'd77;
+        value_reg <= 15'd10394;
+        step_reg  <= 7'd77;
       end
       9'd113: begin
-        value <= 15'd10471;
-        step  <= 7'd78;
+        value_reg <= 15'd10471;
+        step_reg  <= 7'd78;
       end
       9'd114: begin
-        value <= 15'd10549;
-        step  <= 7'd76;
+        value_reg <= 15'd10549;
+        step_reg  <= 7'd76;
       end
       9'd115: begin
-        value <= 15'd10625;
-        step  <= 7'd77;
+        value_reg <= 15'd10625;
+        step_reg  <= 7'd77;
       end
       9'd116: begin
-        value <= 15'd10702;
-        step  <= 7'd76;
+        value_reg <= 15'd10702;
+        step_reg  <= 7'd76;
       end
       9'd117: begin
-        value <= 15'd10778;
-        step  <= 7'd75;
+        value_reg <= 15'd10778;
+        step_reg  <= 7'd75;
       end
       9'd118: begin
-        value <= 15'd10853;
-        step  <= 7'd75;
+        value_reg <= 15'd10853;
+        step_reg  <= 7'd75;
       end
       9'd119: begin
-        value <= 15'd10928;
-        step  <= 7'd75;
+        value_reg <= 15'd10928;
+        step_reg  <= 7'd75;
       end
       9'd120: begin
-        value <= 15'd11003;
-        step  <= 7'd74;
+        value_reg <= 15'd11003;
+        step_reg  <= 7'd74;
       end
       9'd121: begin
-        value <= 15'd11077;
-        step  <= 7'd74;
+        value_reg <= 15'd11077;
+        step_reg  <= 7'd74;
       end
       9'd122: begin
-        value <= 15'd11151;
-        step  <= 7'd73;
+        value_reg <= 15'd11151;
+        step_reg  <= 7'd73;
       end
       9'd123: begin
-        value <= 15'd11224;
-        step  <= 7'd73;
+        value_reg <= 15'd11224;
+        step_reg  <= 7'd73;
       end
       9'd124: begin
-        value <= 15'd11297;
-        step  <= 7'd73;
+        value_reg <= 15'd11297;
+        step_reg  <= 7'd73;
       end
       9'd125: begin
-        value <= 15'd11370;
-        step  <= 7'd72;
+        value_reg <= 15'd11370;
+        step_reg  <= 7'd72;
       end
       9'd126: begin
-        value <= 15'd11442;
-        step  <= 7'd72;
+        value_reg <= 15'd11442;
+        step_reg  <= 7'd72;
       end
       9'd127: begin
-        value <= 15'd11514;
-        step  <= 7'd71;
+        value_reg <= 15'd11514;
+        step_reg  <= 7'd71;
       end
       9'd128: begin
-        value <= 15'd11585;
-        step  <= 7'd71;
+        value_reg <= 15'd11585;
+        step_reg  <= 7'd71;
       end
       9'd129: begin
-        value <= 15'd11656;
-        step  <= 7'd71;
+        value_reg <= 15'd11656;
+        step_reg  <= 7'd71;
       end
       9'd130: begin
-        value <= 15'd11727;
-        step  <= 7'd70;
+        value_reg <= 15'd11727;
+        step_reg  <= 7'd70;
       end
       9'd131: begin
-        value <= 15'd11797;
-        step  <= 7'd69;
+        value_reg <= 15'd11797;
+        step_reg  <= 7'd69;
       end
       9'd132: begin
-        value <= 15'd11866;
-        step  <= 7'd69;
+        value_reg <= 15'd11866;
+        step_reg  <= 7'd69;
       end
       9'd133: begin
-        value <= 15'd11935;
-        step  <= 7'd69;
+        value_reg <= 15'd11935;
+        step_reg  <= 7'd69;
       end
       9'd134: begin
-        value <= 15'd12004;
-        step  <= 7'd68;
+        value_reg <= 15'd12004;
+        step_reg  <= 7'd68;
       end
       9'd135: begin
-        value <= 15'd12072;
-        step  <= 7'd68;
+        value_reg <= 15'd12072;
+        step_reg  <= 7'd68;
       end
       9'd136: begin
-        value <= 15'd12140;
-        step  <= 7'd67;
+        value_reg <= 15'd12140;
+        step_reg  <= 7'd67;
       end
       9'd137: begin
-        value <= 15'd12207;
-        step  <= 7'd67;
+        value_reg <= 15'd12207;
+        step_reg  <= 7'd67;
       end
       9'd138: begin
-        value <= 15'd12274;
-        step  <= 7'd66;
+        value_reg <= 15'd12274;
+        step_reg  <= 7'd66;
       end
       9'd139: begin
-        value <= 15'd12340;
-        step  <= 7'd66;
+        value_reg <= 15'd12340;
+        step_reg  <= 7'd66;
       end
       9'd140: begin
-        value <= 15'd12406;
-        step  <= 7'd66;
+        value_reg <= 15'd12406;
+        step_reg  <= 7'd66;
       end
       9'd141: begin
-        value <= 15'd12472;
-        step  <= 7'd65;
+        value_reg <= 15'd12472;
+        step_reg  <= 7'd65;
       end
       9'd142: begin
-        value <= 15'd12537;
-        step  <= 7'd64;
+        value_reg <= 15'd12537;
+        step_reg  <= 7'd64;
       end
       9'd143: begin
-        value <= 15'd12601;
-        step  <= 7'd64;
+        value_reg <= 15'd12601;
+        step_reg  <= 7'd64;
       end
       9'd144: begin
-        value <= 15'd12665;
-        step  <= 7'd64;
+        value_reg <= 15'd12665;
+        step_reg  <= 7'd64;
       end
       9'd145: begin
-        value <= 15'd12729;
-        step  <= 7'd63;
+        value_reg <= 15'd12729;
+        step_reg  <= 7'd63;
       end
       9'd146: begin
-        value <= 15'd12792;
-        step  <= 7'd62;
+        value_reg <= 15'd12792;
+        step_reg  <= 7'd62;
       end
       9'd147: begin
-        value <= 15'd12854;
-        step  <= 7'd62;
+        value_reg <= 15'd12854;
+        step_reg  <= 7'd62;
       end
       9'd148: begin
-        value <= 15'd12916;
-        step  <= 7'd62;
+        value_reg <= 15'd12916;
+        step_reg  <= 7'd62;
       end
       9'd149: begin
-        value <= 15'd12978;
-        step  <= 7'd61;
+        value_reg <= 15'd12978;
+        step_reg  <= 7'd61;
       end
       9'd150: begin
-        value <= 15'd13039;
-        step  <= 7'd61;
+        value_reg <= 15'd13039;
+        step_reg  <= 7'd61;
       end
       9'd151: begin
-        value <= 15'd13100;
-        step  <= 7'd60;
+        value_reg <= 15'd13100;
+        step_reg  <= 7'd60;
       end
       9'd152: begin
-        value <= 15'd13160;
-        step  <= 7'd59;
+        value_reg <= 15'd13160;
+        step_reg  <= 7'd59;
       end
       9'd153: begin
-        value <= 15'd13219;
-        step  <= 7'd60;
+        value_reg <= 15'd13219;
+        step_reg  <= 7'd60;
       end
       9'd154: begin
-        value <= 15'd13279;
-        step  <= 7'd58;
+        value_reg <= 15'd13279;
+        step_reg  <= 7'd58;
       end
       9'd155: begin
-        value <= 15'd13337;
-        step  <= 7'd58;
+        value_reg <= 15'd13337;
+        step_reg  <= 7'd58;
       end
       9'd156: begin
-        value <= 15'd13395;
-        step  <= 7'd58;
+        value_reg <= 15'd13395;
+        step_reg  <= 7'd58;
       end
       9'd157: begin
-        value <= 15'd13453;
-        step  <= 7'd57;
+        value_reg <= 15'd13453;
+        step_reg  <= 7'd57;
       end
       9'd158: begin
-        value <= 15'd13510;
-        step  <= 7'd57;
+        value_reg <= 15'd13510;
+        step_reg  <= 7'd57;
       end
       9'd159: begin
-        value <= 15'd13567;
-        step  <= 7'd56;
+        value_reg <= 15'd13567;
+        step_reg  <= 7'd56;
       end
       9'd160: begin
-        value <= 15'd13623;
-        step  <= 7'd55;
+        value_reg <= 15'd13623;
+        step_reg  <= 7'd55;
       end
       9'd161: begin
-        value <= 15'd13678;
-        step  <= 7'd55;
+        value_reg <= 15'd13678;
+        step_reg  <= 7'd55;
       end
       9'd162: begin
-        value <= 15'd13733;
-        step  <= 7'd55;
+        value_reg <= 15'd13733;
+        step_reg  <= 7'd55;
       end
       9'd163: begin
-        value <= 15'd13788;
-        step  <= 7'd54;
+        value_reg <= 15'd13788;
+        step_reg  <= 7'd54;
       end
       9'd164: begin
-        value <= 15'd13842;
-        step  <= 7'd54;
+        value_reg <= 15'd13842;
+        step_reg  <= 7'd54;
       end
       9'd165: begin
-        value <= 15'd13896;
-        step  <= 7'd53;
+        value_reg <= 15'd13896;
+        step_reg  <= 7'd53;
       end
       9'd166: begin
-        value <= 15'd13949;
-        step  <= 7'd52;
+        value_reg <= 15'd13949;
+        step_reg  <= 7'd52;
       end
       9'd167: begin
-        value <= 15'd14001;
-        step  <= 7'd52;
+        value_reg <= 15'd14001;
+        step_reg  <= 7'd52;
       end
       9'd168: begin
-        value <= 15'd14053;
-        step  <= 7'd51;
+        value_reg <= 15'd14053;
+        step_reg  <= 7'd51;
       end
       9'd169: begin
-        value <= 15'd14104;
-        step  <= 7'd51;
+        value_reg <= 15'd14104;
+        step_reg  <= 7'd51;
       end
       9'd170: begin
-        value <= 15'd14155;
-        step  <= 7'd51;
+        value_reg <= 15'd14155;
+        step_reg  <= 7'd51;
       end
       9'd171: begin
-        value <= 15'd14206;
-        step  <= 7'd50;
+        value_reg <= 15'd14206;
+        step_reg  <= 7'd50;
       end
       9'd172: begin
-        value <= 15'd14256;
-        step  <= 7'd49;
+        value_reg <= 15'd14256;
+        step_reg  <= 7'd49;
       end
       9'd173: begin
-        value <= 15'd14305;
-        step  <= 7'd49;
+        value_reg <= 15'd14305;
+        step_reg  <= 7'd49;
       end
       9'd174: begin
-        value <= 15'd14354;
-        step  <= 7'd48;
+        value_reg <= 15'd14354;
+        step_reg  <= 7'd48;
       end
       9'd175: begin
-        value <= 15'd14402;
-        step  <= 7'd47;
+        value_reg <= 15'd14402;
+        step_reg  <= 7'd47;
       end
       9'd176: begin
-        value <= 15'd14449;
-        step  <= 7'd48;
+        value_reg <= 15'd14449;
+        step_reg  <= 7'd48;
       end
       9'd177: begin
-        value <= 15'd14497;
-        step  <= 7'd46;
+        value_reg <= 15'd14497;
+        step_reg  <= 7'd46;
       end
       9'd178: begin
-        value <= 15'd14543;
-        step  <= 7'd46;
+        value_reg <= 15'd14543;
+        step_reg  <= 7'd46;
       end
       9'd179: begin
-        value <= 15'd14589;
-        step  <= 7'd46;
+        value_reg <= 15'd14589;
+        step_reg  <= 7'd46;
       end
       9'd180: begin
-        value <= 15'd14635;
-        step  <= 7'd45;
+        value_reg <= 15'd14635;
+        step_reg  <= 7'd45;
       end
       9'd181: begin
-        value <= 15'd14680;
-        step  <= 7'd44;
+        value_reg <= 15'd14680;
+        step_reg  <= 7'd44;
       end
       9'd182: begin
-        value <= 15'd14724;
-        step  <= 7'd44;
+        value_reg <= 15'd14724;
+        step_reg  <= 7'd44;
       end
       9'd183: begin
-        value <= 15'd14768;
-        step  <= 7'd43;
+        value_reg <= 15'd14768;
+        step_reg  <= 7'd43;
       end
       9'd184: begin
-        value <= 15'd14811;
-        step  <= 7'd43;
+        value_reg <= 15'd14811;
+        step_reg  <= 7'd43;
       end
       9'd185: begin
-        value <= 15'd14854;
-        step  <= 7'd42;
+        value_reg <= 15'd14854;
+        step_reg  <= 7'd42;
       end
       9'd186: begin
-        value <= 15'd14896;
-        step  <= 7'd41;
+        value_reg <= 15'd14896;
+        step_reg  <= 7'd41;
       end
       9'd187: begin
-        value <= 15'd14937;
-        step  <= 7'd41;
+        value_reg <= 15'd14937;
+        step_reg  <= 7'd41;
       end
       9'd188: begin
-        value <= 15'd14978;
-        step  <= 7'd41;
+        value_reg <= 15'd14978;
+        step_reg  <= 7'd41;
       end
       9'd189: begin
-        value <= 15'd15019;
-        step  <= 7'd40;
+        value_reg <= 15'd15019;
+        step_reg  <= 7'd40;
       end
       9'd190: begin
-        value <= 15'd15059;
-        step  <= 7'd39;
+        value_reg <= 15'd15059;
+        step_reg  <= 7'd39;
       end
       9'd191: begin
-        value <= 15'd15098;
-        step  <= 7'd39;
+        value_reg <= 15'd15098;
+        step_reg  <= 7'd39;
       end
       9'd192: begin
-        value <= 15'd15137;
-        step  <= 7'd38;
+        value_reg <= 15'd15137;
+        step_reg  <= 7'd38;
       end
       9'd193: begin
-        value <= 15'd15175;
-        step  <= 7'd38;
+        value_reg <= 15'd15175;
+        step_reg  <= 7'd38;
       end
       9'd194: begin
-        value <= 15'd15213;
-        step  <= 7'd37;
+        value_reg <= 15'd15213;
+        step_reg  <= 7'd37;
       end
       9'd195: begin
-        value <= 15'd15250;
-        step  <= 7'd36;
+        value_reg <= 15'd15250;
+        step_reg  <= 7'd36;
       end
       9'd196: begin
-        value <= 15'd15286;
-        step  <= 7'd36;
+        value_reg <= 15'd15286;
+        step_reg  <= 7'd36;
       end
       9'd197: begin
-        value <= 15'd15322;
-        step  <= 7'd35;
+        value_reg <= 15'd15322;
+        step_reg  <= 7'd35;
       end
       9'd198: begin
-        value <= 15'd15357;
-        step  <= 7'd35;
+        value_reg <= 15'd15357;
+        step_reg  <= 7'd35;
       end
       9'd199: begin
-        value <= 15'd15392;
-        step  <= 7'd34;
+        value_reg <= 15'd15392;
+        step_reg  <= 7'd34;
       end
       9'd200: begin
-        value <= 15'd15426;
-        step  <= 7'd34;
+        value_reg <= 15'd15426;
+        step_reg  <= 7'd34;
       end
       9'd201: begin
-        value <= 15'd15460;
-        step  <= 7'd33;
+        value_reg <= 15'd15460;
+        step_reg  <= 7'd33;
       end
       9'd202: begin
-        value <= 15'd15493;
-        step  <= 7'd32;
+        value_reg <= 15'd15493;
+        step_reg  <= 7'd32;
       end
       9'd203: begin
-        value <= 15'd15525;
-        step  <= 7'd32;
+        value_reg <= 15'd15525;
+        step_reg  <= 7'd32;
       end
       9'd204: begin
-        value <= 15'd15557;
-        step  <= 7'd31;
+        value_reg <= 15'd15557;
+        step_reg  <= 7'd31;
       end
       9'd205: begin
-        value <= 15'd15588;
-        step  <= 7'd31;
+        value_reg <= 15'd15588;
+        step_reg  <= 7'd31;
       end
       9'd206: begin
-        value <= 15'd15619;
-        step  <= 7'd30;
+        value_reg <= 15'd15619;
+        step_reg  <= 7'd30;
       end
       9'd207: begin
-        value <= 15'd15649;
-        step  <= 7'd30;
+        value_reg <= 15'd15649;
+        step_reg  <= 7'd30;
       end
       9'd208: begin
-        value <= 15'd15679;
-        step  <= 7'd28;
+        value_reg <= 15'd15679;
+        step_reg  <= 7'd28;
       end
       9'd209: begin
-        value <= 15'd15707;
-        step  <= 7'd29;
+        value_reg <= 15'd15707;
+        step_reg  <= 7'd29;
       end
       9'd210: begin
-        value <= 15'd15736;
-        step  <= 7'd27;
+        value_reg <= 15'd15736;
+        step_reg  <= 7'd27;
       end
       9'd211: begin
-        value <= 15'd15763;
-        step  <= 7'd28;
+        value_reg <= 15'd15763;
+        step_reg  <= 7'd28;
       end
       9'd212: begin
-        value <= 15'd15791;
-        step  <= 7'd26;
+        value_reg <= 15'd15791;
+        step_reg  <= 7'd26;
       end
       9'd213: begin
-        value <= 15'd15817;
-        step  <= 7'd26;
+        value_reg <= 15'd15817;
+        step_reg  <= 7'd26;
       end
       9'd214: begin
-        value <= 15'd15843;
-        step  <= 7'd25;
+        value_reg <= 15'd15843;
+        step_reg  <= 7'd25;
       end
       9'd215: begin
-        value <= 15'd15868;
-        step  <= 7'd25;
+        value_reg <= 15'd15868;
+        step_reg  <= 7'd25;
       end
       9'd216: begin
-        value <= 15'd15893;
-        step  <= 7'd24;
+        value_reg <= 15'd15893;
+        step_reg  <= 7'd24;
       end
       9'd217: begin
-        value <= 15'd15917;
-        step  <= 7'd24;
+        value_reg <= 15'd15917;
+        step_reg  <= 7'd24;
       end
       9'd218: begin
-        value <= 15'd15941;
-        step  <= 7'd23;
+        value_reg <= 15'd15941;
+        step_reg  <= 7'd23;
       end
       9'd219: begin
-        value <= 15'd15964;
-        step  <= 7'd22;
+        value_reg <= 15'd15964;
+        step_reg  <= 7'd22;
       end
       9'd220: begin
-        value <= 15'd15986;
-        step  <= 7'd22;
+        value_reg <= 15'd15986;
+        step_reg  <= 7'd22;
       end
       9'd221: begin
-        value <= 15'd16008;
-        step  <= 7'd21;
+        value_reg <= 15'd16008;
+        step_reg  <= 7'd21;
       end
       9'd222: begin
-        value <= 15'd16029;
-        step  <= 7'd20;
+        value_reg <= 15'd16029;
+        step_reg  <= 7'd20;
       end
       9'd223: begin
-        value <= 15'd16049;
-        step  <= 7'd20;
+        value_reg <= 15'd16049;
+        step_reg  <= 7'd20;
       end
       9'd224: begin
-        value <= 15'd16069;
-        step  <= 7'd19;
+        value_reg <= 15'd16069;
+        step_reg  <= 7'd19;
       end
       9'd225: begin
-        value <= 15'd16088;
-        step  <= 7'd19;
+        value_reg <= 15'd16088;
+        step_reg  <= 7'd19;
       end
       9'd226: begin
-        value <= 15'd16107;
-        step  <= 7'd18;
+        value_reg <= 15'd16107;
+        step_reg  <= 7'd18;
       end
       9'd227: begin
-        value <= 15'd16125;
-        step  <= 7'd18;
+        value_reg <= 15'd16125;
+        step_reg  <= 7'd18;
       end
       9'd228: begin
-        value <= 15'd16143;
-        step  <= 7'd17;
+        value_reg <= 15'd16143;
+        step_reg  <= 7'd17;
       end
       9'd229: begin
-        value <= 15'd16160;
-        step  <= 7'd16;
+        value_reg <= 15'd16160;
+        step_reg  <= 7'd16;
       end
       9'd230: begin
-        value <= 15'd16176;
-        step  <= 7'd16;
+        value_reg <= 15'd16176;
+        step_reg  <= 7'd16;
       end
       9'd231: begin
-        value <= 15'd16192;
-        step  <= 7'd15;
+        value_reg <= 15'd16192;
+        step_reg  <= 7'd15;
       end
       9'd232: begin
-        value <= 15'd16207;
-        step  <= 7'd14;
+        value_reg <= 15'd16207;
+        step_reg  <= 7'd14;
       end
       9'd233: begin
-        value <= 15'd16221;
-        step  <= 7'd14;
+        value_reg <= 15'd16221;
+        step_reg  <= 7'd14;
       end
       9'd234: begin
-        value <= 15'd16235;
-        step  <= 7'd13;
+        value_reg <= 15'd16235;
+        step_reg  <= 7'd13;
       end
       9'd235: begin
-        value <= 15'd16248;
-        step  <= 7'd13;
+        value_reg <= 15'd16248;
+        step_reg  <= 7'd13;
       end
       9'd236: begin
-        value <= 15'd16261;
-        step  <= 7'd12;
+        value_reg <= 15'd16261;
+        step_reg  <= 7'd12;
       end
       9'd237: begin
-        value <= 15'd16273;
-        step  <= 7'd11;
+        value_reg <= 15'd16273;
+        step_reg  <= 7'd11;
       end
       9'd238: begin
-        value <= 15'd16284;
-        step  <= 7'd11;
+        value_reg <= 15'd16284;
+        step_reg  <= 7'd11;
       end
       9'd239: begin
-        value <= 15'd16295;
-        step  <= 7'd10;
+        value_reg <= 15'd16295;
+        step_reg  <= 7'd10;
       end
       9'd240: begin
-        value <= 15'd16305;
-        step  <= 7'd10;
+        value_reg <= 15'd16305;
+        step_reg  <= 7'd10;
       end
       9'd241: begin
-        value <= 15'd16315;
-        step  <= 7'd9;
+        value_reg <= 15'd16315;
+        step_reg  <= 7'd9;
       end
       9'd242: begin
-        value <= 15'd16324;
-        step  <= 7'd8;
+        value_reg <= 15'd16324;
+        step_reg  <= 7'd8;
       end
       9'd243: begin
-        value <= 15'd16332;
-        step  <= 7'd8;
+        value_reg <= 15'd16332;
+        step_reg  <= 7'd8;
       end
       9'd244: begin
-        value <= 15'd16340;
-        step  <= 7'd7;
+        value_reg <= 15'd16340;
+        step_reg  <= 7'd7;
       end
       9'd245: begin
-        value <= 15'd16347;
-        step  <= 7'd6;
+        value_reg <= 15'd16347;
+        step_reg  <= 7'd6;
       end
       9'd246: begin
-        value <= 15'd16353;
-        step  <= 7'd6;
+        value_reg <= 15'd16353;
+        step_reg  <= 7'd6;
       end
       9'd247: begin
-        value <= 15'd16359;
-        step  <= 7'd5;
+        value_reg <= 15'd16359;
+        step_reg  <= 7'd5;
       end
       9'd248: begin
-        value <= 15'd16364;
-        step  <= 7'd5;
+        value_reg <= 15'd16364;
+        step_reg  <= 7'd5;
       end
       9'd249: begin
-        value <= 15'd16369;
-        step  <= 7'd4;
+        value_reg <= 15'd16369;
+        step_reg  <= 7'd4;
       end
       9'd250: begin
-        value <= 15'd16373;
-        step  <= 7'd3;
+        value_reg <= 15'd16373;
+        step_reg  <= 7'd3;
       end
       9'd251: begin
-        value <= 15'd16376;
-        step  <= 7'd3;
+        value_reg <= 15'd16376;
+        step_reg  <= 7'd3;
       end
       9'd252: begin
-        value <= 15'd16379;
-        step  <= 7'd2;
+        value_reg <= 15'd16379;
+        step_reg  <= 7'd2;
       end
       9'd253: begin
-        value <= 15'd16381;
-        step  <= 7'd2;
+        value_reg <= 15'd16381;
+        step_reg  <= 7'd2;
       end
       9'd254: begin
-        value <= 15'd16383;
-        step  <= 7'd1;
+        value_reg <= 15'd16383;
+        step_reg  <= 7'd1;
       end
       9'd255: begin
-        value <= 15'd16384;
-        step  <= 7'd0;
+        value_reg <= 15'd16384;
+        step_reg  <= 7'd0;
       end
       9'd256: begin
-        value <= 15'd16384;
-        step  <= 7'd0;
+        value_reg <= 15'd16384;
+        step_reg  <= 7'd0;
       end
       default: begin
-        value <= 15'd0;
-        step  <= 7'd0;
+        value_reg <= 15'd0;
+        step_reg  <= 7'd0;
       end
     endcase
   end
+
+  assign value = value_reg;
+  assign step  = step_reg;
 
 endmodule

@@ -1,4 +1,4 @@
-// Stage 1: inverse FFTs to theta, theta FIFO and rotation of the stored segment
+// Stage-1 inverse FFTs, theta FIFO and rotation
 `include "bcpr_defines.vh"
 
 module bcpr_theta #(

@@ -1,4 +1,4 @@
-// Segment queue, inverse-FFT feed, theta write window, stage-2 start and rotation read
+// Stage-1 sequencing from the spectrum slots to the rotation read
 `include "bcpr_defines.vh"
 
 module bcpr_theta_ctrl #(
@@ -10,10 +10,10 @@ module bcpr_theta_ctrl #(
     // SPECTRUM SLOTS
     input  wire                                     spec_done,
     input  wire [                 `BCPR_DESC_W-1:0] spec_desc,
-    output reg                                      spec_rd_en,
-    output reg  [                              1:0] spec_rd_slot,
-    output reg  [`BCPR_LOG2_NFFT-$clog2(LANES)-1:0] spec_rd_addr,
-    output reg                                      spec_release,
+    output wire                                     spec_rd_en,
+    output wire [                              1:0] spec_rd_slot,
+    output wire [`BCPR_LOG2_NFFT-$clog2(LANES)-1:0] spec_rd_addr,
+    output wire                                     spec_release,
 
     // INVERSE FFTS
     output wire ifft_in_valid,
@@ -30,12 +30,12 @@ module bcpr_theta_ctrl #(
     output wire                                     store_rd_en,
     output wire [                              2:0] store_rd_slot,
     output wire [`BCPR_LOG2_NFFT-$clog2(LANES)-1:0] store_rd_addr,
-    output reg                                      store_release,
+    output wire                                     store_release,
 
     // STAGE-2 START
     input  wire [11:0] out_credit,
-    output reg         s2_start,
-    output reg  [11:0] s2_beats,
+    output wire        s2_start,
+    output wire [11:0] s2_beats,
     input  wire        s2_idle,
 
     // STAGE-1 OUTPUT CONTROL
@@ -43,7 +43,7 @@ module bcpr_theta_ctrl #(
     output wire                    y_first,
     output wire                    y_last,
     output wire [            10:0] y_index,
-    output reg  [`BCPR_DESC_W-1:0] y_desc
+    output wire [`BCPR_DESC_W-1:0] y_desc
 );
 
   localparam integer LANE_BITS = $clog2(LANES);
@@ -90,8 +90,8 @@ module bcpr_theta_ctrl #(
   // A segment holds its entry from spec_done to its stage-2 start, and the
   // five store slots bound the segments in flight, so eight entries never
   // overflow.
-  reg [`BCPR_DESC_W-1:0] queue_desc[0:QUEUE_DEPTH-1];
-  reg [BEAT_ADDR_W-1:0] queue_last_beat[0:QUEUE_DEPTH-1];
+  reg [`BCPR_DESC_W-1:0] queue_desc_reg[0:QUEUE_DEPTH-1];
+  reg [BEAT_ADDR_W-1:0] queue_last_beat_reg[0:QUEUE_DEPTH-1];
   reg [PTR_W-1:0] write_ptr_reg;
   reg [PTR_W-1:0] ifft_ptr_reg;
   reg [PTR_W-1:0] out_ptr_reg;
@@ -100,8 +100,8 @@ module bcpr_theta_ctrl #(
 
   always @(posedge clk) begin
     if (spec_done_reg) begin
-      queue_desc[write_ptr_reg[QUEUE_ADDR_W-1:0]] <= spec_desc_reg;
-      queue_last_beat[write_ptr_reg[QUEUE_ADDR_W-1:0]] <= span_beats;
+      queue_desc_reg[write_ptr_reg[QUEUE_ADDR_W-1:0]]      <= spec_desc_reg;
+      queue_last_beat_reg[write_ptr_reg[QUEUE_ADDR_W-1:0]] <= span_beats;
     end
   end
 
@@ -121,11 +121,15 @@ module bcpr_theta_ctrl #(
   reg  [            1:0] head_slot_reg;
   reg                    room_ok_reg;
   reg  [     FREE_W-1:0] free_reg;
-  wire                   ifft_start = room_ok_reg && !spec_rd_en;
+  reg                    spec_rd_en_reg;
+  reg  [            1:0] spec_rd_slot_reg;
+  reg  [BEAT_ADDR_W-1:0] spec_rd_addr_reg;
+  reg                    spec_release_reg;
+  wire                   ifft_start = room_ok_reg && !spec_rd_en_reg;
 
   always @(posedge clk) begin
-    head_last_beat_reg <= queue_last_beat[ifft_ptr_reg[QUEUE_ADDR_W-1:0]];
-    head_slot_reg      <= queue_desc[ifft_ptr_reg[QUEUE_ADDR_W-1:0]][`BCPR_D_SPEC_SLOT];
+    head_last_beat_reg <= queue_last_beat_reg[ifft_ptr_reg[QUEUE_ADDR_W-1:0]];
+    head_slot_reg      <= queue_desc_reg[ifft_ptr_reg[QUEUE_ADDR_W-1:0]][`BCPR_D_SPEC_SLOT];
   end
 
   always @(posedge clk) begin
@@ -134,7 +138,8 @@ module bcpr_theta_ctrl #(
       room_ok_reg    <= 1'b0;
     end else begin
       head_valid_reg <= (ifft_ptr_reg != write_ptr_reg);
-      room_ok_reg    <= head_valid_reg && (free_reg > {{(FREE_W - BEAT_ADDR_W) {1'b0}}, head_last_beat_reg});
+      room_ok_reg    <= head_valid_reg &&
+          (free_reg > {{(FREE_W - BEAT_ADDR_W) {1'b0}}, head_last_beat_reg});
     end
   end
 
@@ -152,60 +157,65 @@ module bcpr_theta_ctrl #(
   end
 
   // SPECTRUM READ
-  wire spec_read_last = spec_rd_en && (spec_rd_addr == {BEAT_ADDR_W{1'b1}});
+  wire spec_read_last = spec_rd_en_reg && (spec_rd_addr_reg == {BEAT_ADDR_W{1'b1}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      spec_rd_en   <= 1'b0;
-      spec_rd_addr <= {BEAT_ADDR_W{1'b0}};
-      spec_rd_slot <= 2'd0;
-      spec_release <= 1'b0;
-      ifft_ptr_reg <= {PTR_W{1'b0}};
+      spec_rd_en_reg   <= 1'b0;
+      spec_rd_addr_reg <= {BEAT_ADDR_W{1'b0}};
+      spec_rd_slot_reg <= 2'd0;
+      spec_release_reg <= 1'b0;
+      ifft_ptr_reg     <= {PTR_W{1'b0}};
     end else begin
-      spec_release <= ifft_start;
+      spec_release_reg <= ifft_start;
       if (ifft_start) begin
-        spec_rd_en   <= 1'b1;
-        spec_rd_addr <= {BEAT_ADDR_W{1'b0}};
-        spec_rd_slot <= head_slot_reg;
-        ifft_ptr_reg <= ifft_ptr_reg + 1'b1;
-      end else if (spec_rd_en) begin
-        spec_rd_en   <= !spec_read_last;
-        spec_rd_addr <= spec_rd_addr + 1'b1;
+        spec_rd_en_reg   <= 1'b1;
+        spec_rd_addr_reg <= {BEAT_ADDR_W{1'b0}};
+        spec_rd_slot_reg <= head_slot_reg;
+        ifft_ptr_reg     <= ifft_ptr_reg + 1'b1;
+      end else if (spec_rd_en_reg) begin
+        spec_rd_en_reg   <= !spec_read_last;
+        spec_rd_addr_reg <= spec_rd_addr_reg + 1'b1;
       end
     end
   end
 
+  assign spec_rd_en   = spec_rd_en_reg;
+  assign spec_rd_slot = spec_rd_slot_reg;
+  assign spec_rd_addr = spec_rd_addr_reg;
+  assign spec_release = spec_release_reg;
+
   // Read data comes SPEC_RD_LAT cycles after the address and is registered
   // once more before the inverse FFTs.
-  reg [SPEC_DELAY-1:0] in_valid_pipe;
-  reg [SPEC_DELAY-1:0] in_last_pipe;
+  reg [SPEC_DELAY-1:0] in_valid_pipe_reg;
+  reg [SPEC_DELAY-1:0] in_last_pipe_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      in_valid_pipe <= {SPEC_DELAY{1'b0}};
-      in_last_pipe  <= {SPEC_DELAY{1'b0}};
+      in_valid_pipe_reg <= {SPEC_DELAY{1'b0}};
+      in_last_pipe_reg  <= {SPEC_DELAY{1'b0}};
     end else begin
-      in_valid_pipe <= {in_valid_pipe[SPEC_DELAY-2:0], spec_rd_en};
-      in_last_pipe  <= {in_last_pipe[SPEC_DELAY-2:0], spec_read_last};
+      in_valid_pipe_reg <= {in_valid_pipe_reg[SPEC_DELAY-2:0], spec_rd_en_reg};
+      in_last_pipe_reg  <= {in_last_pipe_reg[SPEC_DELAY-2:0], spec_read_last};
     end
   end
 
-  assign ifft_in_valid = in_valid_pipe[SPEC_DELAY-1];
-  assign ifft_in_last  = in_last_pipe[SPEC_DELAY-1];
+  assign ifft_in_valid = in_valid_pipe_reg[SPEC_DELAY-1];
+  assign ifft_in_last  = in_last_pipe_reg[SPEC_DELAY-1];
 
   // THETA WRITE WINDOW
   // Inverse-FFT beats 0 to last_beat of each block are kept, the rest of the
   // block is the overlap-save discard.
   reg  [BEAT_ADDR_W-1:0] out_last_beat_reg;
   reg  [BEAT_ADDR_W-1:0] keep_count_reg;
-  reg  [START_GUARD-1:0] begin_pipe;
+  reg  [START_GUARD-1:0] begin_pipe_reg;
   wire                   out_begin = ifft_out_valid && ifft_out_first;
   wire                   keep_more = (keep_count_reg != {BEAT_ADDR_W{1'b0}});
 
   assign theta_keep = ifft_out_valid && (ifft_out_first || keep_more);
 
   always @(posedge clk) begin
-    out_last_beat_reg <= queue_last_beat[out_ptr_reg[QUEUE_ADDR_W-1:0]];
+    out_last_beat_reg <= queue_last_beat_reg[out_ptr_reg[QUEUE_ADDR_W-1:0]];
   end
 
   always @(posedge clk) begin
@@ -225,11 +235,11 @@ module bcpr_theta_ctrl #(
   // move one beat per cycle, and the read never overtakes the write.
   always @(posedge clk) begin
     if (!rst_n) begin
-      begin_pipe      <= {START_GUARD{1'b0}};
+      begin_pipe_reg  <= {START_GUARD{1'b0}};
       started_ptr_reg <= {PTR_W{1'b0}};
     end else begin
-      begin_pipe <= {begin_pipe[START_GUARD-2:0], out_begin};
-      if (begin_pipe[START_GUARD-1]) begin
+      begin_pipe_reg <= {begin_pipe_reg[START_GUARD-2:0], out_begin};
+      if (begin_pipe_reg[START_GUARD-1]) begin
         started_ptr_reg <= started_ptr_reg + 1'b1;
       end
     end
@@ -242,6 +252,8 @@ module bcpr_theta_ctrl #(
   reg s2_busy_reg;
   reg y_recent_reg;
   reg [`BCPR_DESC_W-1:0] active_desc_reg;
+  reg s2_start_reg;
+  reg [CREDIT_W-1:0] s2_beats_reg;
 
   // W and m are multiples of LANES
   /* verilator lint_off UNUSEDSIGNAL */
@@ -255,27 +267,27 @@ module bcpr_theta_ctrl #(
       s2_idle && credit_ok_reg;
 
   always @(posedge clk) begin
-    s2_head_desc_reg      <= queue_desc[s2_ptr_reg[QUEUE_ADDR_W-1:0]];
-    s2_head_last_beat_reg <= queue_last_beat[s2_ptr_reg[QUEUE_ADDR_W-1:0]];
+    s2_head_desc_reg      <= queue_desc_reg[s2_ptr_reg[QUEUE_ADDR_W-1:0]];
+    s2_head_last_beat_reg <= queue_last_beat_reg[s2_ptr_reg[QUEUE_ADDR_W-1:0]];
   end
 
   always @(posedge clk) begin
     if (s2_go) begin
       active_desc_reg <= s2_head_desc_reg;
-      s2_beats        <= head_beats;
+      s2_beats_reg    <= head_beats;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       credit_ok_reg <= 1'b0;
-      s2_start      <= 1'b0;
+      s2_start_reg  <= 1'b0;
       s2_ptr_reg    <= {PTR_W{1'b0}};
       s2_busy_reg   <= 1'b0;
       y_recent_reg  <= 1'b0;
     end else begin
       credit_ok_reg <= (out_credit >= head_beats);
-      s2_start      <= s2_go;
+      s2_start_reg  <= s2_go;
       y_recent_reg  <= y_valid;
       if (s2_go) begin
         s2_ptr_reg  <= s2_ptr_reg + 1'b1;
@@ -285,6 +297,9 @@ module bcpr_theta_ctrl #(
       end
     end
   end
+
+  assign s2_start = s2_start_reg;
+  assign s2_beats = s2_beats_reg;
 
   // ROTATION READ
   reg                    read_active_reg;
@@ -324,42 +339,46 @@ module bcpr_theta_ctrl #(
 
   // ROTATION PIPELINE CONTROL
   // Stage k of these chains belongs to the beat popped k cycles earlier.
-  reg  [                  Y_STAGE:1] valid_pipe;
-  reg  [                  Y_STAGE:1] first_pipe;
-  reg  [                  Y_STAGE:1] last_pipe;
-  reg  [    Y_STAGE*BEAT_ADDR_W-1:0] beat_pipe;
-  wire [                  Y_STAGE:0] valid_chain = {valid_pipe, read_active_reg};
-  wire [                  Y_STAGE:0] first_chain = {first_pipe, read_first_reg};
-  wire [                  Y_STAGE:0] last_chain = {last_pipe, read_last};
-  wire [(Y_STAGE+1)*BEAT_ADDR_W-1:0] beat_chain = {beat_pipe, read_beat_reg};
+  reg  [                  Y_STAGE:1] valid_pipe_reg;
+  reg  [                  Y_STAGE:1] first_pipe_reg;
+  reg  [                  Y_STAGE:1] last_pipe_reg;
+  reg  [    Y_STAGE*BEAT_ADDR_W-1:0] beat_pipe_reg;
+  wire [                  Y_STAGE:0] valid_chain = {valid_pipe_reg, read_active_reg};
+  wire [                  Y_STAGE:0] first_chain = {first_pipe_reg, read_first_reg};
+  wire [                  Y_STAGE:0] last_chain = {last_pipe_reg, read_last};
+  wire [(Y_STAGE+1)*BEAT_ADDR_W-1:0] beat_chain = {beat_pipe_reg, read_beat_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_pipe <= {Y_STAGE{1'b0}};
-      first_pipe <= {Y_STAGE{1'b0}};
-      last_pipe  <= {Y_STAGE{1'b0}};
+      valid_pipe_reg <= {Y_STAGE{1'b0}};
+      first_pipe_reg <= {Y_STAGE{1'b0}};
+      last_pipe_reg  <= {Y_STAGE{1'b0}};
     end else begin
-      valid_pipe <= valid_chain[Y_STAGE-1:0];
-      first_pipe <= first_chain[Y_STAGE-1:0] & valid_chain[Y_STAGE-1:0];
-      last_pipe  <= last_chain[Y_STAGE-1:0] & valid_chain[Y_STAGE-1:0];
+      valid_pipe_reg <= valid_chain[Y_STAGE-1:0];
+      first_pipe_reg <= first_chain[Y_STAGE-1:0] & valid_chain[Y_STAGE-1:0];
+      last_pipe_reg  <= last_chain[Y_STAGE-1:0] & valid_chain[Y_STAGE-1:0];
     end
   end
 
   always @(posedge clk) begin
-    beat_pipe <= beat_chain[Y_STAGE*BEAT_ADDR_W-1:0];
+    beat_pipe_reg <= beat_chain[Y_STAGE*BEAT_ADDR_W-1:0];
   end
 
   assign store_rd_en   = valid_chain[STORE_STAGE];
   assign store_rd_slot = active_desc_reg[`BCPR_D_STORE_SLOT];
   assign store_rd_addr = beat_chain[STORE_STAGE*BEAT_ADDR_W+:BEAT_ADDR_W];
 
+  reg store_release_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      store_release <= 1'b0;
+      store_release_reg <= 1'b0;
     end else begin
-      store_release <= valid_chain[X_STAGE] && last_chain[X_STAGE];
+      store_release_reg <= valid_chain[X_STAGE] && last_chain[X_STAGE];
     end
   end
+
+  assign store_release = store_release_reg;
 
   // STAGE-1 OUTPUT CONTROL
   wire [BEAT_ADDR_W-1:0] y_beat = beat_chain[Y_STAGE*BEAT_ADDR_W+:BEAT_ADDR_W];
@@ -376,10 +395,14 @@ module bcpr_theta_ctrl #(
     end
   endgenerate
 
+  reg [`BCPR_DESC_W-1:0] y_desc_reg;
+
   always @(posedge clk) begin
     if (valid_chain[Y_STAGE-1] && first_chain[Y_STAGE-1]) begin
-      y_desc <= active_desc_reg;
+      y_desc_reg <= active_desc_reg;
     end
   end
+
+  assign y_desc = y_desc_reg;
 
 endmodule

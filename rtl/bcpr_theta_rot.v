@@ -1,4 +1,4 @@
-// Stage-1 rotation of one complex sample, y = x exp(-j theta), with three multiplications
+// Stage-1 rotation of one complex sample
 `include "bcpr_defines.vh"
 
 module bcpr_theta_rot (
@@ -6,7 +6,7 @@ module bcpr_theta_rot (
     input  wire        [ `BCPR_IN_SAMPLE_W-1:0] x_data,
     input  wire signed [        `BCPR_TW_W-1:0] cos_in,  // with x_data
     input  wire signed [        `BCPR_TW_W-1:0] sin_in,
-    output reg         [`BCPR_OUT_SAMPLE_W-1:0] y_data   // four cycles after x_data
+    output wire        [`BCPR_OUT_SAMPLE_W-1:0] y_data   // four cycles after x_data
 );
 
   localparam integer XW = `BCPR_IN_W;
@@ -83,8 +83,12 @@ module bcpr_theta_rot (
     end
   endfunction
 
+  reg [`BCPR_OUT_SAMPLE_W-1:0] y_data_reg;
+
   always @(posedge clk) begin
-    y_data <= {round_saturate(imag_sum_reg), round_saturate(real_sum_reg)};
+    y_data_reg <= {round_saturate(imag_sum_reg), round_saturate(real_sum_reg)};
   end
+
+  assign y_data = y_data_reg;
 
 endmodule

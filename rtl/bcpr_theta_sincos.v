@@ -1,11 +1,11 @@
-// Cosine and sine of a 12-bit angle from the quarter-wave table with linear correction
+// Cosine and sine of a 12-bit angle with linear correction
 `include "bcpr_defines.vh"
 
 module bcpr_theta_sincos (
-    input  wire                           clk,
-    input  wire       [`BCPR_THETA_W-1:0] angle,
-    output reg signed [   `BCPR_TW_W-1:0] cos_out,  // five cycles after angle
-    output reg signed [   `BCPR_TW_W-1:0] sin_out
+    input  wire                            clk,
+    input  wire        [`BCPR_THETA_W-1:0] angle,
+    output wire signed [   `BCPR_TW_W-1:0] cos_out,  // five cycles after angle
+    output wire signed [   `BCPR_TW_W-1:0] sin_out
 );
 
   localparam integer TABLE_W = 15;  // T[j] up to 16384
@@ -112,9 +112,15 @@ module bcpr_theta_sincos (
   wire cos_negate = quadrant_value_reg[1] ^ quadrant_value_reg[0];
   wire sin_negate = quadrant_value_reg[1];
 
+  reg signed [`BCPR_TW_W-1:0] cos_out_reg;
+  reg signed [`BCPR_TW_W-1:0] sin_out_reg;
+
   always @(posedge clk) begin
-    cos_out <= cos_negate ? -cos_magnitude : cos_magnitude;
-    sin_out <= sin_negate ? -sin_magnitude : sin_magnitude;
+    cos_out_reg <= cos_negate ? -cos_magnitude : cos_magnitude;
+    sin_out_reg <= sin_negate ? -sin_magnitude : sin_magnitude;
   end
+
+  assign cos_out = cos_out_reg;
+  assign sin_out = sin_out_reg;
 
 endmodule

@@ -38,26 +38,32 @@ def render(table):
         "module bcpr_sine_rom (",
         "    input  wire        clk,",
         "    input  wire [ 8:0] addr,",
-        "    output reg  [14:0] value,",
-        f"    output reg  [{STEP_W - 1:2d}:0] step    // T[j + 1] - T[j], zero at j = 256",
+        "    output wire [14:0] value,",
+        f"    output wire [{STEP_W - 1:2d}:0] step    // T[j + 1] - T[j], zero at j = 256",
         ");",
         "",
         "  // T[j] = round(16384 sin(pi j / 512)), j = 0 to 256",
+        "  reg [14:0] value_reg;",
+        f"  reg [{STEP_W - 1:2d}:0] step_reg;",
+        "",
         "  always @(posedge clk) begin",
         "    case (addr)",
     ]
     for index, entry in enumerate(table):
         lines.append(f"      9'd{index}: begin")
-        lines.append(f"        value <= 15'd{entry};")
-        lines.append(f"        step  <= {STEP_W}'d{step[index]};")
+        lines.append(f"        value_reg <= 15'd{entry};")
+        lines.append(f"        step_reg  <= {STEP_W}'d{step[index]};")
         lines.append("      end")
     lines += [
         "      default: begin",
-        "        value <= 15'd0;",
-        f"        step  <= {STEP_W}'d0;",
+        "        value_reg <= 15'd0;",
+        f"        step_reg  <= {STEP_W}'d0;",
         "      end",
         "    endcase",
         "  end",
+        "",
+        "  assign value = value_reg;",
+        "  assign step  = step_reg;",
         "",
         "endmodule",
         "",

@@ -337,6 +337,10 @@ module bcpr_pilot #(
   reg [PILOT_W-1:0] estimate;
   reg signed [EST_W:0] y_real;
   reg signed [EST_W:0] y_imag;
+  reg [EST_W:0] flip_in_phase;  // ones where bI is set
+  reg [EST_W:0] flip_quadrature;  // ones where bQ is set
+  reg [1:0] real_ones;
+  reg [1:0] imag_ones;
   reg signed [EST_W:0] v_real;
   reg signed [EST_W:0] v_imag;
 
@@ -354,8 +358,16 @@ module bcpr_pilot #(
       y_imag = {
         {2{sample_s5_reg[SAMPLE_W*comp+SAMPLE_W-1]}}, sample_s5_reg[SAMPLE_W*comp+PART_W+:PART_W]
       };
-      v_real = (symbols[2*comp] ? -y_real : y_real) + (symbols[2*comp+1] ? -y_imag : y_imag);
-      v_imag = (symbols[2*comp] ? -y_imag : y_imag) - (symbols[2*comp+1] ? -y_real : y_real);
+
+      // Each negation is a complement plus one. Both ones of a sum enter as a
+      // two-bit third operand, which keeps the sum to a single carry chain.
+      flip_in_phase = {(EST_W + 1) {symbols[2*comp]}};
+      flip_quadrature = {(EST_W + 1) {symbols[2*comp+1]}};
+      real_ones = {1'b0, symbols[2*comp]} + {1'b0, symbols[2*comp+1]};
+      imag_ones = {1'b0, symbols[2*comp]} + {1'b0, !symbols[2*comp+1]};
+      v_real = (y_real ^ flip_in_phase) + (y_imag ^ flip_quadrature) + real_ones;
+      v_imag = (y_imag ^ flip_in_phase) + (y_real ^ ~flip_quadrature) + imag_ones;
+
       estimate[EST_C_W*comp+:EST_C_W] = {limit_est(v_imag), limit_est(v_real)};
     end
   end

@@ -24,8 +24,8 @@ module bcpr_pilot_table (
   localparam integer SYMBOL_W = 16;
 
   // One array per bank keeps each within the flip-flop array limit
-  reg [SYMBOL_W-1:0] bank0_mem      [0:ENTRIES-1];
-  reg [SYMBOL_W-1:0] bank1_mem      [0:ENTRIES-1];
+  reg [SYMBOL_W-1:0] bank0_mem_reg  [0:ENTRIES-1];
+  reg [SYMBOL_W-1:0] bank1_mem_reg  [0:ENTRIES-1];
 
   // DATAPATH READ
   reg                read_bank_reg;
@@ -35,7 +35,7 @@ module bcpr_pilot_table (
   always @(posedge clk) begin
     read_bank_reg  <= rd_bank;
     read_entry_reg <= rd_entry;
-    symbols_reg    <= read_bank_reg ? bank1_mem[read_entry_reg] : bank0_mem[read_entry_reg];
+    symbols_reg    <= read_bank_reg ? bank1_mem_reg[read_entry_reg] : bank0_mem_reg[read_entry_reg];
   end
 
   assign rd_symbols = symbols_reg;
@@ -75,13 +75,13 @@ module bcpr_pilot_table (
 
   always @(posedge clk) begin
     if (access_reg && write_reg && !bank_reg) begin
-      bank0_mem[entry_reg] <= wdata_reg;
+      bank0_mem_reg[entry_reg] <= wdata_reg;
     end
     if (access_reg && write_reg && bank_reg) begin
-      bank1_mem[entry_reg] <= wdata_reg;
+      bank1_mem_reg[entry_reg] <= wdata_reg;
     end
     if (access_reg) begin
-      rdata_reg <= bank_reg ? bank1_mem[entry_reg] : bank0_mem[entry_reg];
+      rdata_reg <= bank_reg ? bank1_mem_reg[entry_reg] : bank0_mem_reg[entry_reg];
     end
   end
 

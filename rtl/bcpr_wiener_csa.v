@@ -1,4 +1,4 @@
-// Carry-save adder tree of 3:2 compressors down to a registered sum and carry pair
+// Carry-save adder tree down to a registered sum and carry
 `include "bcpr_defines.vh"
 
 module bcpr_wiener_csa #(

@@ -32,6 +32,8 @@ module bcpr_wiener_dtable #(
   localparam integer COMP_W = ROW_W / COMPONENTS;
   localparam integer ROWS = 32;  // per bank
   localparam integer CLASSES = LANES;  // rows by offset modulo LANES
+  localparam integer LANE_BITS = $clog2(LANES);
+  localparam [4:0] LANE_MASK = (1 << LANE_BITS) - 1;  // modulo LANES
   localparam integer CLASS_ROWS = ROWS / CLASSES;  // per bank
   localparam integer GROUP_ROWS = 8;  // rows sharing one write data copy
 
@@ -123,13 +125,16 @@ module bcpr_wiener_dtable #(
   reg     [2*CLASS_ROWS-1:0] port_hit       [0:CLASSES-1];
   reg     [     CLASSES-1:0] lane_class     [  0:LANES-1];  // one-hot
   reg     [             4:0] class_lane_row;
+  reg     [             4:0] row_lane;
+  reg     [             4:0] lane_offset;
   integer                    class_index;
   integer                    lane_index;
   integer                    row_index;
 
   always @* begin
     for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
-      class_lane_row = rd_rows[5*((class_index+{27'd0, rd_phase})%LANES)+:5];
+      row_lane = (class_index[4:0] + rd_phase) & LANE_MASK;
+      class_lane_row = rd_rows[5*row_lane+:5];
       for (row_index = 0; row_index < 2 * CLASS_ROWS; row_index = row_index + 1) begin
         class_hit[class_index][row_index] = rd_en && (rd_bank == (row_index >= CLASS_ROWS)) &&
             ({27'd0, class_lane_row} == (row_index % CLASS_ROWS) * CLASSES + class_index);
@@ -139,7 +144,8 @@ module bcpr_wiener_dtable #(
     end
     for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
       for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
-        lane_class[lane_index][class_index] = (lane_index + ROWS - {27'd0, rd_phase}) % LANES == class_index;
+        lane_offset = (lane_index[4:0] - rd_phase) & LANE_MASK;
+        lane_class[lane_index][class_index] = lane_offset == class_index[4:0];
       end
     end
   end

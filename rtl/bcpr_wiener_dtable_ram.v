@@ -1,4 +1,4 @@
-// Wiener tap table of the one-lane build, both banks in one one-port RAM read one row a cycle
+// Wiener tap table of the one-lane build in a one-port RAM
 `include "bcpr_defines.vh"
 
 module bcpr_wiener_dtable_ram (

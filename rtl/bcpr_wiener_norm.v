@@ -1,4 +1,4 @@
-// Unit vector of one Wiener estimate from two squares, a bipartite table and two scalings
+// Unit vector of one Wiener estimate
 `include "bcpr_defines.vh"
 
 module bcpr_wiener_norm (
@@ -124,7 +124,8 @@ module bcpr_wiener_norm (
   // STAGE 5: RANGE AND TABLE INDEX
   // R' lies in 2^28 to 2^30 - 1, so t is a field of R' below its leading one.
   wire exponent = radius_reg[RADIUS_W-1];
-  wire [SCALED_W-1:0] scaled = exponent ? {1'b0, radius_reg[RADIUS_W-1:2]} : radius_reg[SCALED_W-1:0];
+  wire [SCALED_W-1:0] scaled = exponent ? {1'b0, radius_reg[RADIUS_W-1:2]} :
+      radius_reg[SCALED_W-1:0];
   wire section = scaled[SCALED_W-1];
   wire [INDEX_W-1:0] index = section ? scaled[SCALED_W-2-:INDEX_W] : scaled[SCALED_W-3-:INDEX_W];
   wire [COARSE_W-1:0] coarse = index[INDEX_W-1-:COARSE_W];
@@ -236,8 +237,10 @@ module bcpr_wiener_norm (
 
   always @(posedge clk) begin
     u_real_reg <= unit_real_reg;
-    u_sum_reg  <= {unit_real_reg[UNIT_W-1], unit_real_reg} - {unit_imag_reg[UNIT_W-1], unit_imag_reg};
-    u_dif_reg  <= -{unit_real_reg[UNIT_W-1], unit_real_reg} - {unit_imag_reg[UNIT_W-1], unit_imag_reg};
+    u_sum_reg  <= {unit_real_reg[UNIT_W-1], unit_real_reg} -
+        {unit_imag_reg[UNIT_W-1], unit_imag_reg};
+    u_dif_reg  <= -{unit_real_reg[UNIT_W-1], unit_real_reg} -
+        {unit_imag_reg[UNIT_W-1], unit_imag_reg};
   end
 
   assign u_real = u_real_reg;

@@ -283,7 +283,8 @@ module bcpr_capture #(
   end
 
   assign rd_valid = rd_valid_reg;
-  assign rd_data  = rd_est_reg ? est_rdata[rd_est_word_reg*32+:32] : int_rdata[rd_int_word_reg*32+:32];
+  assign rd_data  = rd_est_reg ? est_rdata[rd_est_word_reg*32+:32] :
+      int_rdata[rd_int_word_reg*32+:32];
   assign armed = armed_reg;
   assign busy = busy_reg;
   assign done = done_reg;

@@ -14,8 +14,8 @@ module bcpr_cmul3 #(
     input  wire signed [ B_W-1:0] b_re,
     input  wire signed [BS_W-1:0] b_sum,  // b_re + b_im
     input  wire signed [BS_W-1:0] b_dif,  // b_im - b_re
-    output reg signed  [ P_W-1:0] p_re,
-    output reg signed  [ P_W-1:0] p_im
+    output wire signed [ P_W-1:0] p_re,
+    output wire signed [ P_W-1:0] p_im
 );
 
   // p_re = b_re (a_re + a_im) - a_im (b_re + b_im)
@@ -98,10 +98,15 @@ module bcpr_cmul3 #(
   wire signed [P_W-1:0] k1_ext = $signed(k1_reg);
   wire signed [P_W-1:0] k2_ext = $signed(k2_reg);
   wire signed [P_W-1:0] k3_ext = $signed(k3_reg);
+  reg signed  [P_W-1:0] p_re_reg;
+  reg signed  [P_W-1:0] p_im_reg;
 
   always @(posedge clk) begin
-    p_re <= k1_ext - k3_ext;
-    p_im <= k1_ext + k2_ext;
+    p_re_reg <= k1_ext - k3_ext;
+    p_im_reg <= k1_ext + k2_ext;
   end
+
+  assign p_re = p_re_reg;
+  assign p_im = p_im_reg;
 
 endmodule

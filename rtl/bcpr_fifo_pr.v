@@ -1,4 +1,4 @@
-// Show-ahead FIFO on paired rows of a one-port RAM, one push and one pop per cycle
+// Show-ahead FIFO on paired rows of a one-port RAM
 `include "bcpr_defines.vh"
 
 module bcpr_fifo_pr #(

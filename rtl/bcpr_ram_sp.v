@@ -184,15 +184,15 @@ module bcpr_ram_sp #(
         assign rdata = rdata_tiles[WIDTH-1:0];
       end
     end else begin : g_flop
-      reg [WIDTH-1:0] mem[0:DEPTH-1];
+      reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_reg;
 
       always @(posedge clk) begin
         if (en) begin
           if (we) begin
-            mem[addr] <= wdata;
+            mem_reg[addr] <= wdata;
           end else begin
-            rdata_reg <= mem[addr];
+            rdata_reg <= mem_reg[addr];
           end
         end
       end

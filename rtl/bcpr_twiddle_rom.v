@@ -4,10 +4,10 @@
 module bcpr_twiddle_rom (
     input wire clk,
     input wire [10:0] addr,
-    output reg signed [`BCPR_TW_W-1:0] wr,
-    output reg signed [`BCPR_TW_W-1:0] wi,
-    output reg signed [`BCPR_TW_W-1:0] ws,  // wr + wi
-    output reg signed [`BCPR_TW_W-1:0] wd  // wi - wr
+    output wire signed [`BCPR_TW_W-1:0] wr,
+    output wire signed [`BCPR_TW_W-1:0] wi,
+    output wire signed [`BCPR_TW_W-1:0] ws,  // wr + wi
+    output wire signed [`BCPR_TW_W-1:0] wd  // wi - wr
 );
 
   localparam integer MAG_W = `BCPR_TW_W - 1;
@@ -2099,33 +2099,43 @@ module bcpr_twiddle_rom (
   wire signed [`BCPR_TW_W-1:0] sum_neg = -sum_pos;
   wire signed [`BCPR_TW_W-1:0] diff_neg = -diff_val;
 
+  reg signed  [`BCPR_TW_W-1:0] wr_reg;
+  reg signed  [`BCPR_TW_W-1:0] wi_reg;
+  reg signed  [`BCPR_TW_W-1:0] ws_reg;
+  reg signed  [`BCPR_TW_W-1:0] wd_reg;
+
   always @(posedge clk) begin
     case (quadrant)
       2'd0: begin
-        wr <= cos_pos;
-        wi <= sin_neg;
-        ws <= diff_val;
-        wd <= sum_neg;
+        wr_reg <= cos_pos;
+        wi_reg <= sin_neg;
+        ws_reg <= diff_val;
+        wd_reg <= sum_neg;
       end
       2'd1: begin
-        wr <= sin_neg;
-        wi <= cos_neg;
-        ws <= sum_neg;
-        wd <= diff_neg;
+        wr_reg <= sin_neg;
+        wi_reg <= cos_neg;
+        ws_reg <= sum_neg;
+        wd_reg <= diff_neg;
       end
       2'd2: begin
-        wr <= cos_neg;
-        wi <= sin_pos;
-        ws <= diff_neg;
-        wd <= sum_pos;
+        wr_reg <= cos_neg;
+        wi_reg <= sin_pos;
+        ws_reg <= diff_neg;
+        wd_reg <= sum_pos;
       end
       default: begin
-        wr <= sin_pos;
-        wi <= cos_pos;
-        ws <= sum_pos;
-        wd <= diff_val;
+        wr_reg <= sin_pos;
+        wi_reg <= cos_pos;
+        ws_reg <= sum_pos;
+        wd_reg <= diff_val;
       end
     endcase
   end
+
+  assign wr = wr_reg;
+  assign wi = wi_reg;
+  assign ws = ws_reg;
+  assign wd = wd_reg;
 
 endmodule

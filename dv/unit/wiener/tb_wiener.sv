@@ -156,7 +156,7 @@ module tb_wiener;
       initial begin
         string path;
         if (!$value$plusargs("dir=%s", path)) $fatal(1, "missing +dir");
-        $readmemh({path, "/dtable.hex"}, dut.g_table_ram.u_dtable.u_ram.g_flop.mem);
+        $readmemh({path, "/dtable.hex"}, dut.g_table_ram.u_dtable.u_ram.g_flop.mem_reg);
       end
     end else begin : g_load_flop
       logic [320*16-1:0] rows[0:63];

@@ -365,8 +365,10 @@ module bcpr_pilot #(
       flip_quadrature = {(EST_W + 1) {symbols[2*comp+1]}};
       real_ones = {1'b0, symbols[2*comp]} + {1'b0, symbols[2*comp+1]};
       imag_ones = {1'b0, symbols[2*comp]} + {1'b0, !symbols[2*comp+1]};
-      v_real = (y_real ^ flip_in_phase) + (y_imag ^ flip_quadrature) + real_ones;
-      v_imag = (y_imag ^ flip_in_phase) + (y_real ^ ~flip_quadrature) + imag_ones;
+      v_real = (y_real ^ flip_in_phase) + (y_imag ^ flip_quadrature) +
+          {{(EST_W - 1) {1'b0}}, real_ones};
+      v_imag = (y_imag ^ flip_in_phase) + (y_real ^ ~flip_quadrature) +
+          {{(EST_W - 1) {1'b0}}, imag_ones};
 
       estimate[EST_C_W*comp+:EST_C_W] = {limit_est(v_imag), limit_est(v_real)};
     end

@@ -1,8 +1,9 @@
 # Synthesis of the block or one unit at the slow corner
 # Arguments: repository folder, ASAP7 platform folder, output folder, top
 # module, effort, a list of parameter overrides as NAME=VALUE and a list of
-# submodules that stay black boxes, each synthesized by a run of its own, and
-# 1 to keep the inner stages that guide the equivalence checker
+# submodules that stay black boxes, each synthesized by a run of its own, 1 to
+# keep the inner stages that guide the equivalence checker, and 1 for a
+# submodule synthesized apart from its unit
 set repo [lindex $argv 0]
 set platform [lindex $argv 1]
 set out [lindex $argv 2]
@@ -11,6 +12,7 @@ set effort [lindex $argv 4]
 set overrides [lindex $argv 5]
 set boxes [lindex $argv 6]
 set keep_stages [expr {[lindex $argv 7] eq "1"}]
+set apart [expr {[lindex $argv 8] eq "1"}]
 source [file dirname [info script]]/libraries.tcl
 
 # SOURCES
@@ -40,14 +42,26 @@ set_design_rules -same_polarity
 read_sdc $repo/syn/bcpr.sdc
 read_sdc $repo/syn/bcpr_synth.sdc
 
+# A unit synthesized in parts gives each part its boundary with the others:
+# the submodules synthesized apart, and the rest of the unit around them.
+if {($apart || [llength $boxes] > 0) && [file exists $repo/syn/$top.sdc]} {
+  read_sdc $repo/syn/$top.sdc
+}
+
 # SETTINGS
 # Buffer trees to register and macro pins are built here, not left to layout,
 # so that the netlist's own timing counts them. The build aims at 92 percent
 # of the period with a 5 percent derate on register paths, because the
 # balanced goal otherwise spends all spare time on area and the netlist ends
 # up to 150 ps short of its own estimate on wide multiplier operands. Reports
-# still time against the full period.
-set_layout_estimate -figures {pin_trees 2 hand_over 0 derate 0.05 aim 0.92}
+# still time against the full period. A part synthesized apart gets no port
+# buffers, because the link joins its ports straight to the other parts.
+set figures {pin_trees 2 hand_over 0 derate 0.05 aim 0.92}
+if {$apart} {
+  set_layout_estimate -no_port_buffers -figures $figures
+} else {
+  set_layout_estimate -figures $figures
+}
 set_register_copies -max_fanout 16
 
 set_thread_count 8

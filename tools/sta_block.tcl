@@ -71,6 +71,20 @@ puts $summary [format "%-22s %10s %10d %10d %7d %12d" "block (sum)" "" \
   [part_total $top multipliers]]
 puts $summary "Multipliers are the products of two signals that synthesis keeps as words;"
 puts $summary "products written out as rows of partial products are built as adders and not counted."
+
+# RUN TIMES
+puts $summary "Synthesis runs, wall-clock time and peak memory"
+foreach part $parts {
+  if {[file exists $parts_dir/$part/resources.txt]} {
+    foreach line [read_lines $parts_dir/$part/resources.txt] {
+      set resource($part,[lindex $line 0]) [lindex $line 1]
+    }
+    puts $summary [format "  %-22s %8.0f s %7.1f GB" $part $resource($part,run_time_s) \
+      [expr {$resource($part,peak_memory_kb) / 1048576.0}]]
+  } else {
+    puts $summary [format "  %-22s not recorded" $part]
+  }
+}
 close $summary
 
 # LINK

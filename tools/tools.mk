@@ -62,6 +62,7 @@ synth-link:
 	      grep -E "^ERROR|^link and timing|signal" $(BUILD)/synth/block/timing.log; } >> $(BUILD)/synth/summary.txt; \
 	    cat $(BUILD)/synth/summary.txt; exit 1; \
 	  fi
+	@grep "^link and timing" $(BUILD)/synth/block/timing.log >> $(BUILD)/synth/summary.txt
 	@cat $(BUILD)/synth/summary.txt
 
 synth-top:
@@ -85,7 +86,8 @@ UNIT_DIR ?= $(BUILD)/synth_unit/$(UNIT)
 synth-unit:
 	@rm -rf $(UNIT_DIR)
 	@mkdir -p $(UNIT_DIR)
-	$(SYNTH_TOOL) tools/synth.tcl $(CURDIR) $(ASAP7_DIR) $(UNIT_DIR) $(UNIT) $(UNIT_EFFORT) \
+	/usr/bin/time -o $(UNIT_DIR)/resources.txt -f "run_time_s %e\npeak_memory_kb %M" \
+	  $(SYNTH_TOOL) tools/synth.tcl $(CURDIR) $(ASAP7_DIR) $(UNIT_DIR) $(UNIT) $(UNIT_EFFORT) \
 	  "$(UNIT_PARAMS)" "$(UNIT_BOXES)" "$(UNIT_STAGES)" "$(UNIT_APART)" > $(UNIT_DIR)/synth.log 2>&1 || { tail -20 $(UNIT_DIR)/synth.log; exit 1; }
 	@grep -q "^synthesis finished" $(UNIT_DIR)/synth.log
 	@grep "^Endpoint .*, from " $(UNIT_DIR)/synth.log > $(UNIT_DIR)/endpoints.txt || true

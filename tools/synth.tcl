@@ -2,8 +2,9 @@
 # Arguments: repository folder, ASAP7 platform folder, output folder, top
 # module, effort, a list of parameter overrides as NAME=VALUE and a list of
 # submodules that stay black boxes, each synthesized by a run of its own, 1 to
-# keep the inner stages that guide the equivalence checker, and 1 for a
-# submodule synthesized apart from its unit
+# keep the inner stages that guide the equivalence checker, 1 for a submodule
+# synthesized apart from its unit, and 1 for a netlist that is linked into the
+# LANES 4 block and timed as written
 set repo [lindex $argv 0]
 set platform [lindex $argv 1]
 set out [lindex $argv 2]
@@ -13,6 +14,7 @@ set overrides [lindex $argv 5]
 set boxes [lindex $argv 6]
 set keep_stages [expr {[lindex $argv 7] eq "1"}]
 set apart [expr {[lindex $argv 8] eq "1"}]
+set linked [expr {[lindex $argv 9] eq "1"}]
 source [file dirname [info script]]/libraries.tcl
 
 # SOURCES
@@ -41,6 +43,9 @@ set_design_rules -same_polarity
 # The block's own files: the unit's ports take the block's port budgets.
 read_sdc $repo/syn/bcpr.sdc
 read_sdc $repo/syn/bcpr_synth.sdc
+if {$linked} {
+  read_sdc $repo/syn/bcpr_link.sdc
+}
 
 # A unit synthesized in parts gives each part its boundary with the others:
 # the submodules synthesized apart, and the rest of the unit around them.

@@ -41,7 +41,7 @@ synth-parts:
 	@set -e; $(foreach part,$(SYNTH_PARTS), \
 	  echo "synthesis of $(part)"; \
 	  $(MAKE) -s synth-unit UNIT=$(part) UNIT_PARAMS="$(call synth_params,$(part))" \
-	    UNIT_BOXES="$(SYNTH_BOXES_$(part))" UNIT_APART=$(if $(filter $(part),$(SYNTH_APART)),1,0) \
+	    UNIT_BOXES="$(SYNTH_BOXES_$(part))" UNIT_APART=$(if $(filter $(part),$(SYNTH_APART)),1,0) UNIT_LINKED=1 \
 	    UNIT_DIR=$(BUILD)/synth/$(part) > /dev/null \
 	    || { echo "synthesis of $(part) FAILED, see $(BUILD)/synth/$(part)/synth.log"; exit 1; };)
 
@@ -75,20 +75,23 @@ synth-top:
 
 # SYNTHESIS OF ONE UNIT
 # Shared blocks take their own parameters in place of LANES, for example
-# make synth-unit UNIT=bcpr_skid UNIT_PARAMS="WIDTH=773".
+# make synth-unit UNIT=bcpr_skid UNIT_PARAMS="WIDTH=773". UNIT_LINKED=1
+# builds a unit as the LANES 4 block takes it, UNIT_APART=1 a submodule that
+# its unit leaves as a black box.
 UNIT ?= bcpr_theta
 UNIT_PARAMS ?= LANES=4
 UNIT_EFFORT ?= 2
 UNIT_BOXES ?=
 UNIT_STAGES ?= 0
 UNIT_APART ?= 0
+UNIT_LINKED ?= 0
 UNIT_DIR ?= $(BUILD)/synth_unit/$(UNIT)
 synth-unit:
 	@rm -rf $(UNIT_DIR)
 	@mkdir -p $(UNIT_DIR)
 	/usr/bin/time -o $(UNIT_DIR)/resources.txt -f "run_time_s %e\npeak_memory_kb %M" \
 	  $(SYNTH_TOOL) tools/synth.tcl $(CURDIR) $(ASAP7_DIR) $(UNIT_DIR) $(UNIT) $(UNIT_EFFORT) \
-	  "$(UNIT_PARAMS)" "$(UNIT_BOXES)" "$(UNIT_STAGES)" "$(UNIT_APART)" > $(UNIT_DIR)/synth.log 2>&1 || { tail -20 $(UNIT_DIR)/synth.log; exit 1; }
+	  "$(UNIT_PARAMS)" "$(UNIT_BOXES)" "$(UNIT_STAGES)" "$(UNIT_APART)" "$(UNIT_LINKED)" > $(UNIT_DIR)/synth.log 2>&1 || { tail -20 $(UNIT_DIR)/synth.log; exit 1; }
 	@grep -q "^synthesis finished" $(UNIT_DIR)/synth.log
 	@grep "^Endpoint .*, from " $(UNIT_DIR)/synth.log > $(UNIT_DIR)/endpoints.txt || true
 	@cat $(UNIT_DIR)/summary.txt

@@ -3,7 +3,3 @@
 # The reset net is unbuffered until placement builds its tree, so it is not
 # timed here. The router's run times it with the block constraints alone.
 set_false_path -from [get_ports rst_n]
-
-# The LANES 4 block is timed on the netlists as written, with no placement
-# to build the trees of wide nets, so synthesis builds them here.
-set_max_fanout 16 [current_design]

@@ -1,6 +1,5 @@
-# Boundary of the rest of bcpr_wiener with its D table and tap
-# multiply-accumulate blocks, which are synthesized apart and meet it at a
-# quarter of the cycle; read only while they are black boxes here
+# The D table and the tap blocks are synthesized apart and meet the rest of
+# the unit at a quarter of the cycle
 set clock_period [get_property [get_clocks clk] period]
 set boundary [expr 0.25 * $clock_period]
 set mac_estimates [get_pins {g_lane*.g_comp*.u_mac/estimates[*]}]
@@ -18,5 +17,5 @@ set_load 13 [get_nets -of_objects $table_controls]
 # The table takes its read controls from the boundary time on
 set_max_delay $boundary -to $table_controls
 
-# The blocks' estimates arrive at the boundary time, and the clock uncertainty is theirs
+# The blocks deliver their estimates by the boundary time, and their own runs take the clock uncertainty
 set_max_delay [expr $clock_period - $boundary] -from [get_pins {g_lane*.g_comp*.u_mac/vhat[*]}]

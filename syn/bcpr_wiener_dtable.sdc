@@ -1,6 +1,5 @@
-# Boundary of the D table with the rest of bcpr_wiener and the tap
-# multiply-accumulate blocks, which are synthesized apart and meet it at a
-# quarter of the cycle
+# The D table meets the tap blocks and the rest of bcpr_wiener at a quarter of
+# the cycle
 set clock_period [get_property [get_clocks clk] period]
 set boundary [expr 0.25 * $clock_period]
 

@@ -1,5 +1,4 @@
-# Boundary of the tap multiply-accumulate block with the rest of bcpr_wiener
-# and the D table, which are synthesized apart and meet it at a quarter of
+# The tap block meets the D table and the rest of bcpr_wiener at a quarter of
 # the cycle
 set clock_period [get_property [get_clocks clk] period]
 set boundary [expr 0.25 * $clock_period]

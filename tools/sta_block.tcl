@@ -148,6 +148,7 @@ if {[llength $crossings] > 0} {
 } else {
   puts $summary "no timed path between units"
 }
+close $summary
 
 # FAILING ENDPOINTS BY PART
 # Each failing endpoint is counted under the instances of its start and its
@@ -183,6 +184,55 @@ set summary [open $parts_dir/summary.txt a]
 puts $summary "failing endpoints of the linked block: $failing_total"
 foreach key [lsort [array names failing]] {
   puts $summary [format "  %8d  worst %10.1f ps  %s" $failing($key) $failing_worst($key) $key]
+}
+close $summary
+
+# WORST PATHS BY PART
+# The latest endpoint of each unit, and for each part synthesized apart the
+# latest endpoint in it and the latest path from it, over all its places.
+# Names are matched by pattern, so an index stands for every place.
+proc worst_line {args} {
+  global out worst_files
+  incr worst_files
+  set file $out/worst_$worst_files.txt
+  report_checks {*}$args -path_count 1 -format end > $file
+  foreach line [read_lines $file] {
+    if {[regexp {^Endpoint (\S+), slack (\S+), from (\S+)} $line match endpoint slack startpoint]} {
+      return [format "%10.1f ps  from %s to %s" $slack $startpoint $endpoint]
+    }
+  }
+  return "no timed path"
+}
+
+# Instances of the parts in a netlist, an index standing for every place
+proc part_places {netlist prefix} {
+  global places
+  set found {}
+  foreach line [read_lines $netlist] {
+    if {[regexp {^\s*(\S+)\s+\\?(\S+)\s+\($} $line match module instance] && [info exists places($module)] && ![dict exists $found $module]} {
+      dict set found $module "$prefix[regsub -all {\[[0-9]+\]} $instance {[*]}]"
+    }
+  }
+  return $found
+}
+set worst_files 0
+set groups {}
+dict for {unit instance} [part_places $parts_dir/$top/$top.v ""] {
+  lappend groups $unit $instance unit
+  if {[llength $places($unit)] > 0} {
+    dict for {box box_instance} [part_places $parts_dir/$unit/$unit.v "$instance."] {
+      lappend groups $box $box_instance apart
+    }
+  }
+}
+set summary [open $parts_dir/summary.txt a]
+puts $summary "worst paths of the linked block by part:"
+foreach {name instance kind} $groups {
+  set cells [get_cells -quiet $instance.*]
+  puts $summary "  $name, latest endpoint: [worst_line -to $cells]"
+  if {$kind eq "apart"} {
+    puts $summary "  $name, latest path from it: [worst_line -from $cells]"
+  }
 }
 close $summary
 puts "block timing finished"

@@ -36,6 +36,14 @@ export SETUP_SLACK_MARGIN ?= 0
 
 export NUM_CORES ?= 4
 
+# LOGIC KEPT IN REPAIR
+# On the units with FFT butterflies the setup repair keeps the synthesized
+# logic and pin order. Cones that it rebuilds no longer match the synthesis
+# stages that guide the equivalence check, and with 38 of them rebuilt the
+# check of the routed bcpr_theta gave no answer.
+PNR_KEEP_LOGIC = bcpr_theta bcpr_int_fft
+export SKIP_PIN_SWAP = $(if $(filter $(PNR_UNIT),$(PNR_KEEP_LOGIC)),1,0)
+
 # HOOKS
 export POST_CTS_TCL = $(PNR_REPO)/pnr/post_cts.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_REPO)/pnr/signoff.tcl

@@ -41,6 +41,14 @@ done
   -f rtl/bcpr.f -o "$work/in/ref.v" --findings "$work/in/ref.findings") > "$work/ref.log" 2>&1
 
 # JOB
+# A register copy that synthesis made can power up unlike its original, a
+# state that the RTL has no match for. A unit with copies is therefore
+# proved from one reset cycle, which the interface allows, and the others
+# from any power-up state.
+from_reset=0
+if grep -q $'\tmade\t' "$work/in/stages/ladder.txt"; then
+  from_reset=1
+fi
 {
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
@@ -55,6 +63,10 @@ done
   echo "golden_x: free"
   echo "coarse_cells: true"
   echo "clock: ['clk']"
+  if [ "$from_reset" = 1 ]; then
+    echo "reset: {rst_n: 0}"
+    echo "reset_cycles: 1"
+  fi
   echo "hints: ['in/stages']"
   echo "budget_wall_s: ${EQ_BUDGET_S:-3600}"
   echo "report_json: 'report.json'"

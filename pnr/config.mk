@@ -37,10 +37,10 @@ export SETUP_SLACK_MARGIN ?= 0
 export NUM_CORES ?= 4
 
 # LOGIC KEPT IN REPAIR
-# On the units with FFT butterflies the setup repair keeps the synthesized
-# logic and pin order. Cones that it rebuilds no longer match the synthesis
-# stages that guide the equivalence check, and with 38 of them rebuilt the
-# check of the routed bcpr_theta gave no answer.
+# The FFT units keep the synthesized logic and pin order in the setup repair,
+# so that the equivalence check of the routed netlist meets the same logic
+# as the synthesis stages that guide it. Their butterflies are the slowest
+# part of the block to prove.
 PNR_KEEP_LOGIC = bcpr_theta bcpr_int_fft
 export SKIP_PIN_SWAP = $(if $(filter $(PNR_UNIT),$(PNR_KEEP_LOGIC)),1,0)
 

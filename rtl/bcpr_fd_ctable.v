@@ -1,4 +1,4 @@
-// C coefficient table, two banks of row-quarter RAMs with MIMO reads and table-port access
+// C coefficient table in two banks of row-quarter RAMs
 `include "bcpr_defines.vh"
 
 module bcpr_fd_ctable #(
@@ -19,8 +19,8 @@ module bcpr_fd_ctable #(
     input  wire        c_we,
     input  wire [13:0] c_addr,
     input  wire [31:0] c_wdata,
-    output reg         c_ack,
-    output reg  [31:0] c_rdata
+    output wire        c_ack,
+    output wire [31:0] c_rdata
 );
 
   localparam integer PAIRS = (LANES == 4) ? 2 : 1;
@@ -55,12 +55,18 @@ module bcpr_fd_ctable #(
   wire                 port_access = port_read || port_write;
   wire [    ROW_W-1:0] port_row_data;
 
+  reg                  c_ack_reg;
+  reg  [         31:0] c_rdata_reg;
+
+  assign c_ack   = c_ack_reg;
+  assign c_rdata = c_rdata_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       port_state_reg <= PORT_IDLE;
-      c_ack          <= 1'b0;
+      c_ack_reg      <= 1'b0;
     end else begin
-      c_ack <= 1'b0;
+      c_ack_reg <= 1'b0;
       case (port_state_reg)
         PORT_IDLE: begin
           if (c_req) begin
@@ -72,12 +78,12 @@ module bcpr_fd_ctable #(
             port_state_reg <= PORT_WRITE;
           end else begin
             port_state_reg <= PORT_DONE;
-            c_ack          <= 1'b1;
+            c_ack_reg      <= 1'b1;
           end
         end
         PORT_WRITE: begin
           port_state_reg <= PORT_DONE;
-          c_ack          <= 1'b1;
+          c_ack_reg      <= 1'b1;
         end
         default: begin
           port_state_reg <= PORT_IDLE;
@@ -106,7 +112,7 @@ module bcpr_fd_ctable #(
   integer word;
   always @(posedge clk) begin
     if (port_state_reg == PORT_FETCH) begin
-      c_rdata <= port_row_zero ? {read_halves[CW-1:0], read_halves[2*CW-1:CW]} : read_halves;
+      c_rdata_reg <= port_row_zero ? {read_halves[CW-1:0], read_halves[2*CW-1:CW]} : read_halves;
       for (word = 0; word < 16; word = word + 1) begin
         merge_row_reg[word*ENTRY_W+:ENTRY_W] <= (port_word == word[3:0]) ? write_entry :
             port_row_data[word*ENTRY_W+:ENTRY_W];

@@ -25,8 +25,8 @@ module bcpr_fd_mimo #(
     output wire [31:0] c_rdata,
 
     // SPECTRUM SLOTS
-    output reg                                      spec_done,
-    output reg  [                 `BCPR_DESC_W-1:0] spec_desc,
+    output wire                                     spec_done,
+    output wire [                 `BCPR_DESC_W-1:0] spec_desc,
     input  wire                                     spec_rd_en,
     input  wire [                              1:0] spec_rd_slot,
     input  wire [`BCPR_LOG2_NFFT-$clog2(LANES)-1:0] spec_rd_addr,
@@ -291,21 +291,26 @@ module bcpr_fd_mimo #(
   // The slot RAMs take their writes one cycle after the write stage.
   reg done_pending_reg;
   reg done_seg_reg;
+  reg spec_done_reg;
+  reg [`BCPR_DESC_W-1:0] spec_desc_reg;
+
+  assign spec_done = spec_done_reg;
+  assign spec_desc = spec_desc_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       done_pending_reg <= 1'b0;
-      spec_done        <= 1'b0;
+      spec_done_reg    <= 1'b0;
     end else begin
       done_pending_reg <= valid_pipe_reg[AT_WRITE] && control_write[CTL_LAST];
-      spec_done        <= done_pending_reg;
+      spec_done_reg    <= done_pending_reg;
     end
   end
 
   always @(posedge clk) begin
     done_seg_reg <= control_write[CTL_SEG];
     if (done_pending_reg) begin
-      spec_desc <= context_reg[done_seg_reg];
+      spec_desc_reg <= context_reg[done_seg_reg];
     end
   end
 

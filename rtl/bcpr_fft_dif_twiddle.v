@@ -15,8 +15,8 @@ module bcpr_fft_dif_twiddle #(
     input  wire        [  2:0] k_next,     // and of the next one
     input  wire signed [  W:0] v_re,       // exact butterfly output
     input  wire signed [  W:0] v_im,
-    output reg signed  [W-1:0] result_re,
-    output reg signed  [W-1:0] result_im
+    output wire signed [W-1:0] result_re,
+    output wire signed [W-1:0] result_im
 );
 
   localparam integer V_W = W + 1;
@@ -108,9 +108,15 @@ module bcpr_fft_dif_twiddle #(
       .result(round_im)
   );
 
+  reg signed [W-1:0] result_re_reg;
+  reg signed [W-1:0] result_im_reg;
+
   always @(posedge clk) begin
-    result_re <= round_re;
-    result_im <= round_im;
+    result_re_reg <= round_re;
+    result_im_reg <= round_im;
   end
+
+  assign result_re = result_re_reg;
+  assign result_im = result_im_reg;
 
 endmodule

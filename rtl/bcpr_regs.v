@@ -1,4 +1,4 @@
-// APB4 registers, modes and commit, bank swap, table routing, events and capture
+// APB4 registers, table routing, capture and interrupt
 `include "bcpr_defines.vh"
 
 module bcpr_regs #(

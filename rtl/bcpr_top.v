@@ -1,4 +1,4 @@
-// Carrier phase recovery slice: segment store, stage 1, stage 2, output and registers
+// Carrier phase recovery slice
 `include "bcpr_defines.vh"
 
 module bcpr_top #(

@@ -5,8 +5,10 @@ We reviewed the plan before design work against the requirements alone,
 working concrete cases through it and keeping the faults that a case could
 show. A second pass over the plan added cases 11 to 15, the review of the
 arithmetic revision (radix-2^3 FFTs, three-multiplication products, the D
-table by row class) added cases 16 to 18, and a reading of the RTL added
-case 19, which changed the input port's timing.
+table by row class) added cases 16 to 18, a reading of the RTL added
+case 19, which changed the input port's timing, and a review of the RTL
+before layout, the latency proofs and the unit checkers bound at the top
+level added cases 20 to 24.
 Each row gives the failing case, its severity, the change we made, and the
 test or run that covers it. Test names are those of ``make test``.
 
@@ -165,3 +167,52 @@ test or run that covers it. Test names are those of ``make test``.
        one-beat holding register and admitted after the padding.
      - reset_storm, reset_storm_stall, reset_sides, short_orphan,
        back_to_back
+   * - 20
+     - The pilot delay line took its odd beat from the RAM output one cycle
+       after the read, across a write cycle, and at LANES 1 the MIMO took the
+       second half of a C row a cycle after its read with the RAM disabled.
+       The PDK's macros read on every enabled cycle and give unknown data
+       after a disabled one, so both would be wrong in silicon.
+     - high
+     - The second half of a paired read is kept in a register as it arrives.
+       The design notes state the read rule, and the macro models follow it
+       strictly.
+     - smoke_macros, back_to_back_macros, capture_macros,
+       wiener_p16_lanes1_macros; pilot, wiener and fd_mimo unit tests on the
+       macro build
+   * - 21
+     - ``admit`` was formed from the block's input port in the same cycle and
+       fed bcpr_regs, which fed the segment's modes back, so a path crossed
+       two units from a port. The LANES 1 layout of bcpr_seg_buf failed hold
+       on it.
+     - medium
+     - ``admit`` comes from a register one cycle after the start beat is
+       taken, and the segment's modes are sampled in that cycle, the one in
+       which bcpr_regs applies its pending set and bank swap.
+     - seg_buf unit test, seg_buf.prove, regs.prove, latency_seg_buf.bmc,
+       commit_mid, capture_cut; ``make pnr PNR_UNIT=bcpr_seg_buf``
+   * - 22
+     - The estimate registers of bcpr_wiener drove the tap blocks of eight
+       components, which were synthesized apart, through one small inverter,
+       so the linked LANES 4 block missed the clock by 1,220 ps.
+     - medium
+     - Each part of bcpr_wiener is synthesized against a boundary of its own,
+       and the LANES 4 units with a fan-out limit, so every netlist carries
+       its own buffer trees.
+     - ``make synth`` (linked block)
+   * - 23
+     - The theta control started a spectrum read only after the cycle that
+       ended the previous one, so back-to-back slots were read every 513
+       cycles against an admission every 512, and the latency grew by a
+       cycle a segment until the spectrum credits held admission back.
+     - high
+     - A read may start in the cycle of the previous read's last address.
+     - latency_waits.feed; back_to_back, back_to_back_macros
+   * - 24
+     - The unit checkers ran only in the unit testbenches, and they were not
+       disabled in the last cycle of a reset, where the testbench has already
+       raised ``rst_n``.
+     - medium
+     - Every unit checker is bound in every top-level test and disabled in
+       each cycle that samples ``rst_n`` low.
+     - every top-level test; reset_storm, reset_storm_lanes1, reset_sides

@@ -395,7 +395,9 @@ last input to its last output (2,090 at LANES 1).
 
    * - Step
      - Cycles
-   * - last input beat to last bin (bcpr_int_fft)
+   * - last input beat to last fft_in beat (bcpr_seg_buf)
+     - 2
+   * - last fft_in beat to last bin (bcpr_int_fft)
      - 552
    * - last bin to spectrum slot complete (bcpr_fd_mimo)
      - at most 152
@@ -409,8 +411,11 @@ last input to its last output (2,090 at LANES 1).
      - 24
 
 The stage-2 start also waits for the y delay of the window's first pilots, so
-the first output beat follows the last input beat by 1,329 to 1,377 cycles
-in the top-level tests that check it, against the 1,600-cycle limit.
+the first output beat follows the last input beat by 1,325 to 1,359 cycles
+in the top-level tests that check it, against the 1,600-cycle limit. A
+spectrum read may start in the cycle of the previous read's last address, so
+back-to-back slots are read at the admission interval and the latency does
+not grow over a long stream.
 
 Inverse FFT cores
 -----------------

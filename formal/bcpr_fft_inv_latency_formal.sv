@@ -122,6 +122,13 @@ module bcpr_fft_inv_latency_formal (
     assume (rst_n == past_valid_reg);
   end
 
+`ifdef STEADY_STREAM
+  always @(*) begin
+    // The cover starts from a steady stream of beats
+    if (past_valid_reg && rst_n) assume (in_valid);
+  end
+`endif
+
   // PROPERTIES
   always @(posedge clk) begin
     if (past_valid_reg && rst_n) begin

@@ -23,6 +23,7 @@ gapless: depth 4
 cover: mode cover
 cover: depth 1070
 cover: skip 1060
+cover: vcd off
 
 [engines]
 smtbmc yices

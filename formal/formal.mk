@@ -1,7 +1,10 @@
 # Formal proofs with SymbiYosys; run from the repository root
 BUILD ?= build
 FORMAL_BUILD := $(abspath $(BUILD))/formal
+# The inverse FFT tasks take minutes, so they come first and start at once
+# under make -j.
 FORMAL_JOBS := \
+  latency_fft_inv.gapless latency_fft_inv.cover latency_fft_inv.prove \
   regs.prove regs.cover \
   out.credit out.watch out.drain out.cover \
   seg_buf.prove seg_buf.cover \

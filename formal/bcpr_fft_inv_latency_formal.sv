@@ -129,9 +129,17 @@ module bcpr_fft_inv_latency_formal (
   end
 `endif
 
+  // The gapless task proves the first-beat latency only, because the
+  // last-beat latency is proved for any gaps in the prove task.
+`ifdef GAPLESS_BLOCKS
+  localparam integer LAST_CHECKS = 0;
+`else
+  localparam integer LAST_CHECKS = 1;
+`endif
+
   // PROPERTIES
   always @(posedge clk) begin
-    if (past_valid_reg && rst_n) begin
+    if (past_valid_reg && rst_n && LAST_CHECKS != 0) begin
       // The last output beat of a block leaves exactly LATENCY cycles after
       // its last input beat
       a_last_out_latency : assert (out_last == due);
@@ -239,7 +247,7 @@ module bcpr_fft_inv_latency_formal (
           end
 
           // timers to positions
-          for (view = 0; view < TIMERS; view = view + 1) begin
+          for (view = 0; view < TIMERS * LAST_CHECKS; view = view + 1) begin
             if (view < count_reg && age_reg[view] > START && age_reg[view] <= START + HALF) begin
               assert (draining_last);
               assert (unit_drain[unit] == HELD_W'(START + HALF + 1) - HELD_W'(age_reg[view]));
@@ -247,7 +255,7 @@ module bcpr_fft_inv_latency_formal (
           end
 
           // positions to timers
-          if (draining_last) begin
+          if (draining_last && LAST_CHECKS != 0) begin
             assert ((count_reg > 0 && age_reg[0] == 11'(START + HALF + 1) - 11'(unit_drain[unit])) ||
                     (count_reg > 1 && age_reg[1] == 11'(START + HALF + 1) - 11'(unit_drain[unit])));
           end
@@ -263,10 +271,10 @@ module bcpr_fft_inv_latency_formal (
         integer view;
         always @(posedge clk) begin
           if (past_valid_reg && rst_n) begin
-            for (view = 0; view < TIMERS; view = view + 1) begin
+            for (view = 0; view < TIMERS * LAST_CHECKS; view = view + 1) begin
               if (view < count_reg && age_reg[view] == AGE) assert (slot_last);
             end
-            if (slot_last) begin
+            if (slot_last && LAST_CHECKS != 0) begin
               assert ((count_reg > 0 && age_reg[0] == AGE) || (count_reg > 1 && age_reg[1] == AGE));
             end
           end
@@ -280,8 +288,8 @@ module bcpr_fft_inv_latency_formal (
     if (past_valid_reg && rst_n) begin
       assert (link_count_reg[0] == beat_reg);
       assert (link_count_reg[UNITS] == dut.out_beat_reg);
-      assert (count_reg < TIMERS);
-      for (order = 0; order < TIMERS; order = order + 1) begin
+      if (LAST_CHECKS != 0) assert (count_reg < TIMERS);
+      for (order = 0; order < TIMERS * LAST_CHECKS; order = order + 1) begin
         if (order < count_reg) assert (age_reg[order] >= 1);
         if (order + 1 < count_reg) assert (age_reg[order] >= age_reg[order+1] + BEATS);
       end

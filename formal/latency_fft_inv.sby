@@ -9,7 +9,7 @@
 # timers tied to the unit that holds its first or last beat. A gap inside a
 # block delays the second operands, so the first beat then has no fixed
 # latency. The cover reaches a block's last output beat from a steady stream
-# of beats, 1,066 cycles after reset.
+# of beats, in step 1,067.
 [tasks]
 prove
 gapless

@@ -6,11 +6,12 @@ module bcpr_fft_inv_latency_formal (
     input logic rst_n,
 
     // INPUT BEATS, FREE
-    input logic                        in_valid,
-    input logic [4*2*`BCPR_IFFT_W-1:0] in_data
+    input logic                          in_valid,
+    input logic [2*4*2*`BCPR_IFFT_W-1:0] in_data
 );
 
   localparam integer LANES = 4;
+  localparam integer TRANSFORMS = 2;  // as the theta unit runs the core
   localparam integer STAGES = `BCPR_LOG2_NFFT;
   localparam integer UNITS = STAGES + 3;
   localparam integer BEATS = `BCPR_NFFT / LANES;
@@ -70,10 +71,11 @@ module bcpr_fft_inv_latency_formal (
   logic [BLOCK_W-1:0] beat_reg;
   wire                in_last = in_valid && (beat_reg == LAST_BEAT);
   logic out_valid, out_first, out_last;
-  logic [4*2*`BCPR_IFFT_W-1:0] out_data;
+  logic [TRANSFORMS*LANES*2*`BCPR_IFFT_W-1:0] out_data;
 
   bcpr_fft_inv #(
-      .LANES(LANES)
+      .LANES     (LANES),
+      .TRANSFORMS(TRANSFORMS)
   ) dut (
       .clk      (clk),
       .rst_n    (rst_n),

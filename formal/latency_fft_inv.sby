@@ -1,15 +1,15 @@
 # Block latency of the inverse FFT core at LANES 4 and full size (2,048
-# points, 512 beats a block), with the data cut away so that only the control
-# remains. The last output beat of every block leaves exactly 554 cycles
-# after its last input beat, for any gaps in the input (prove). When the
-# beats of a block arrive without gaps, as the theta control reads them, the
-# block also leaves without gaps and its first output beat follows its first
-# input beat by exactly 554 cycles (gapless). Both are proved by k-induction,
-# with the beat positions of the units tied along the chain and each block's
-# timers tied to the unit that holds its first or last beat. A gap inside a
-# block delays the second operands, so the first beat then has no fixed
-# latency. The cover reaches a block's last output beat from a steady stream
-# of beats, in step 1,067.
+# points, 512 beats a block, two transforms), with the data cut away so that
+# only the control remains. The last output beat of every block leaves
+# exactly 554 cycles after its last input beat, for any gaps in the input
+# (prove). When the beats of a block arrive without gaps, as the theta
+# control reads them, the block also leaves without gaps and its first output
+# beat follows its first input beat by exactly 554 cycles (gapless). Both are
+# proved by k-induction, with the beat positions of the units tied along the
+# chain and each block's timers tied to the unit that holds its first or last
+# beat. A gap inside a block delays the second operands, so the first beat
+# then has no fixed latency. The cover reaches a block's last output beat
+# from a steady stream of beats, in step 1,067.
 [tasks]
 prove
 gapless

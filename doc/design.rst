@@ -388,7 +388,8 @@ Latency
 The figures below are the unit latencies at LANES 4 as the unit testbenches
 measure them. The forward FFT cores take 548 cycles from a block's last beat
 to its last bin (2,084 at LANES 1), and the inverse core 554 cycles from its
-last input to its last output (2,090 at LANES 1).
+last input to its last output (2,090 at LANES 1). The 554 cycles at LANES 4
+are also proved (test plan, "Formal proofs").
 
 .. list-table::
    :header-rows: 1

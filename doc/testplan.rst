@@ -441,7 +441,10 @@ pipeline and only the control decides when a beat leaves.
    * - first spectrum read to first theta
      - 3 + 554
      - 3 proved in ``latency_theta.bmc`` with the inverse FFT as a contract;
-       the core's 554 cycles are measured by its unit testbench, not proved
+       554 proved for the core at full size in ``latency_fft_inv.prove``
+       (every block's last beat, any input gaps, k-induction) and
+       ``latency_fft_inv.gapless`` (first beat, blocks without gaps,
+       k-induction)
    * - first theta to stage-2 start
      - at most 6
      - ``latency_theta.bmc``, and ``latency_waits.stage2`` (N = 16, depth 60)
@@ -467,9 +470,8 @@ The terms add up to 1,362 cycles at LANES 4. The stage-2 hold per segment is
 9 + span + 61 cycles, at most 458, and a theta FIFO reservation is held at
 most 951 cycles, less than two admission intervals, so neither the stage-2
 start nor the theta FIFO room check waits when segments arrive no closer than
-the specification allows. The bound therefore rests on two unproved figures,
-the inverse FFT core's latency and the full-size pairing term, and on the
-bounded depths above.
+the specification allows. The bound therefore rests on one unproved figure,
+the full-size pairing term, and on the bounded depths above.
 
 The proved terms, their harnesses and checkers:
 
@@ -498,6 +500,12 @@ The proved terms, their harnesses and checkers:
      - slot complete to first spectrum read within 5, first read to first
        inverse FFT output within 3 + L, first theta to stage-2 start within
        6, stage-2 start to first y beat within 9
+     - none
+   * - ``latency_fft_inv.prove``, ``latency_fft_inv.gapless``
+     - every block's last output beat exactly 554 cycles after its last input
+       beat, any input gaps; for a block without gaps, the output block is
+       without gaps and its first beat leaves exactly 554 cycles after the
+       first input beat (full size, LANES 4, data path cut)
      - none
    * - ``latency_waits.feed``, ``latency_waits.feed_slack``,
        ``latency_waits.stage2``

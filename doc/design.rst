@@ -232,7 +232,7 @@ Memories
      - about 2,048 complex per FFT
      - one push and one pop per cycle per lane
    * - pairing buffer
-     - 512 beats held, then a queue of 72 pairs
+     - a hold RAM of 128 beats, then a queue of 72 pairs
      - a hold RAM with one access per cycle, then a paired-row queue that
        takes a push and a pop in the same cycle
    * - spectrum slots
@@ -242,7 +242,7 @@ Memories
      - 2 x 2,048 x 4 x 12 bits
      - one-port RAM with paired rows
    * - output FIFO
-     - 387 beats of 768 bits
+     - 387 beats of 773 bits (data, four pilot flags and last)
      - one-port RAM with paired rows
    * - C, D, pilot tables
      - two banks each

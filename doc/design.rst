@@ -632,6 +632,18 @@ each unit, the worst setup slack of its own run, cells, registers, macros
 and multipliers, and for the linked block the worst slack and the worst
 endpoints and paths between units.
 
+Parts synthesized apart meet at a quarter of the cycle. Each part is
+synthesized against that boundary from its own constraint file in ``syn/``
+(``bcpr_wiener.sdc``, ``bcpr_wiener_mac.sdc``, ``bcpr_wiener_dtable.sdc``):
+the driving cell and arrival of the inputs that come from the other parts'
+registers, and the load and required time of the outputs that go to them.
+Each part therefore carries its own buffer trees, for example the tree
+behind each tap block's estimate pins. The units and parts of the LANES 4
+block are also synthesized with a fan-out limit of 16
+(``syn/bcpr_link.sdc``), because the block is timed on their netlists as
+written and no placement follows to build the trees of wide nets. The
+LANES 1 netlists for layout are built without it.
+
 Multipliers are counted as the products of two signals that remain in the
 word-level design after optimization. Products by constants, which become
 sums, are left out, and so are products that the RTL writes out as rows of

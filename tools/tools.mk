@@ -48,7 +48,7 @@ synth-parts:
 # The link and timing of the parts already in $(BUILD)/synth. The run is
 # held to SYNTH_LINK_GB of memory, so that on a shared machine it stops by
 # itself rather than through the kernel's out-of-memory killer.
-SYNTH_LINK_GB ?= 12
+SYNTH_LINK_GB ?= 20
 synth-link:
 	@rm -rf $(BUILD)/synth/block
 	@mkdir -p $(BUILD)/synth/block

@@ -4,11 +4,13 @@ Design review
 We reviewed the plan before design work against the requirements alone,
 working concrete cases through it and keeping the faults that a case could
 show. A second pass over the plan added cases 11 to 15, the review of the
-arithmetic revision (radix-2^3 FFTs, three-multiplication products, the D
-table by row class) added cases 16 to 18, a reading of the RTL added
-case 19, which changed the input port's timing, and a review of the RTL
-before layout, the latency proofs and the unit checkers bound at the top
-level added cases 20 to 24.
+arithmetic revision (radix-2^3 FFTs, one core for both inverse FFTs,
+three-multiplication products, the D table by row class, synthesis unit by
+unit with one timing run of the linked block) added cases 16 to 18, a
+reading of the RTL added case 19, which changed the input port's timing,
+and a review of the RTL before layout, the latency proofs and the unit
+checkers bound at the top level added cases 20 to 24. Case 25 is a fault in
+the reset values of the window registers.
 Each row gives the failing case, its severity, the change we made, and the
 test or run that covers it. Test names are those of ``make test``.
 
@@ -140,7 +142,7 @@ test or run that covers it. Test names are those of ``make test``.
      - medium
      - Target 376 per cycle, radix-2^3 FFTs named, and the excess of the
        per-symbol items over it reported on its own line.
-     - design and synthesis counts per unit (``make synth-unit``)
+     - design and synthesis counts per unit (``make synth``)
    * - 17
      - The radix-2^2 alternative was counted with too few twiddle positions.
        Each lane runs distances 1,024 to 4, so radix-2^2 needs a general
@@ -178,8 +180,8 @@ test or run that covers it. Test names are those of ``make test``.
        The design notes state the read rule, and the macro models follow it
        strictly.
      - smoke_macros, back_to_back_macros, capture_macros,
-       wiener_p16_lanes1_macros; pilot, wiener and fd_mimo unit tests on the
-       macro build
+       wiener_p16_lanes1_macros; fd_mimo unit test on the macro build at
+       LANES 1 and 4
    * - 21
      - ``admit`` was formed from the block's input port in the same cycle and
        fed bcpr_regs, which fed the segment's modes back, so a path crossed
@@ -216,3 +218,12 @@ test or run that covers it. Test names are those of ``make test``.
      - Every unit checker is bound in every top-level test and disabled in
        each cycle that samples ``rst_n`` low.
      - every top-level test; reset_storm, reset_storm_lanes1, reset_sides
+   * - 25
+     - The reset window (s 250, W 1,440) was illegal at the reset modes (both
+       stages, P 32, N_d 5) for every phase, because stage 2 needs the pilots
+       two places before s. A slice run on its reset modes bypassed both
+       stages and set WINDOW_ILLEGAL on every segment.
+     - medium
+     - WINDOW and ACTIVE_WINDOW reset to s 304, W 1,440, which is legal at the
+       reset modes for PHASE 0 and at every phase with stage 2 off.
+     - reset_modes, regs_access; regs unit test

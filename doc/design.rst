@@ -320,8 +320,9 @@ count, and the bits of that count select the fold and the factors.
 The W8 stage (``bcpr_fft_dif_w8``) forms v_re + v_im and v_im - v_re for
 m = 1, or v_im - v_re and -(v_re + v_im) for m = 3, in a 21-bit pre-add
 stage. The next stage multiplies by K = 11,585 as six shifted terms in one
-carry-save tree and carry-propagate add. Operands without a W8 factor take 2^14 there instead of
-K, so every position of the stage rounds the same 35-bit product by 2^15.
+carry-save tree and carry-propagate add. Operands without a W8 factor take
+2^14 there instead of K, so every position of the stage rounds the same
+35-bit product by 2^15.
 
 The twiddle stage (``bcpr_fft_dif_twiddle``) reads W(q) and the sums the
 product needs from its own copy of ``bcpr_twiddle_rom`` per lane. The index
@@ -406,7 +407,7 @@ are also proved (test plan, "Formal proofs").
      - 563
    * - stage-2 start to first y beat (bcpr_theta)
      - 9
-   * - y to w (bcpr_pilot), by P and N_d
+   * - y beat holding s to first w beat (bcpr_pilot), by P and N_d
      - 13 (16, 3) to 27 (32, 5)
    * - w to z (bcpr_wiener)
      - 24
@@ -517,9 +518,9 @@ gives exactly the value of the four-multiplication form. For a C entry
 and sums the four inputs of an output before one rounding. The C table holds
 c_re, c_im and c_re + c_im in each 49-bit entry, so a row of 16 entries is 784
 bits. At LANES 4 each of the eight 256-row RAMs of the table therefore takes
-four 256 x 256 macros, where 512-bit rows took two. The table port computes the sum from the APB word when it writes the
-entry, and a read returns the two halves, so the APB reads back exactly the
-word written.
+four 256 x 256 macros. The table port computes the sum from the APB word
+when it writes the entry, and a read returns the two halves, so the APB reads
+back exactly the word written.
 
 Row 0 carries the real coefficients of bins 0 and 1,024. It is stored with
 c1024 in the c_re slot, c0 in the c_im slot and a zero sum, and the table
@@ -532,19 +533,19 @@ The spectrum pre-adds sit in the MAC's input register stage and are shared by
 the outputs of a lane. Synthesis ends every multiplier with a ripple-carry
 add, and a 17 by 11 bit product with its operand fanout already takes most of
 the cycle, so each spectrum operand is split into an unsigned 10-bit low part
-and a signed high part. The 16 partial products of a component (and a constant for the inverted
-terms of the real part) are reduced by a carry-save tree, and
-``bcpr_fd_round`` ends the sum in two cycles: the low half is added with half
-an output step, then the high half is added, an odd quotient is made even on
-a tie and the result is saturated.
+and a signed high part. The 16 partial products of a component (and a
+constant for the inverted terms of the real part) are reduced by a carry-save
+tree, and ``bcpr_fd_round`` ends the sum in two cycles: the low half is added
+with half an output step, then the high half is added, an odd quotient is
+made even on a tie and the result is saturated.
 
 The linear phase multiplies T_s by E(k m mod 2,048) in the form of
 ``bcpr_cmul3``, with T_re + T_im as the pre-add and the twiddle ROM's sum and
-difference giving e_re + e_im and e_im - e_re. The ROM is read in quadrant 3, where no value is
-negated, and the quadrant is folded in after its register. Bin 0 reads
-E(0) = (16,384, 0). The negation of bin 1,024 for odd m is done by the repack
-adders, so the linear phase has no special case. Each t operand is split
-into 12-bit halves for the same reason as in the MAC.
+difference giving e_re + e_im and e_im - e_re. The ROM is read in quadrant 3,
+where no value is negated, and the quadrant is folded in after its register.
+Bin 0 reads E(0) = (16,384, 0). The negation of bin 1,024 for odd m is done
+by the repack adders, so the linear phase has no special case. Each t operand
+is split into 12-bit halves for the same reason as in the MAC.
 
 .. list-table::
    :header-rows: 1
@@ -650,10 +651,11 @@ sums, are left out, and so are products that the RTL writes out as rows of
 partial products into a carry-save tree (the Wiener taps), which synthesis
 reads as adders.
 
-The block constraints (``syn/bcpr.sdc``) give every port 40 percent of the
-cycle outside the block and at least 20 ps of hold margin. Port delays are
-given against a virtual clock of the same period, which the router gives the
-arrival of the block's own tree. There is one timing exception, in
+The block constraints (``syn/bcpr.sdc``) give every data port 40 percent of
+the cycle outside the block, the reset input 20 percent, and every input and
+output at least 20 ps of hold margin. Port delays are given against a virtual
+clock of the same period, which the router gives the arrival of the block's
+own tree. There is one timing exception, in
 ``syn/bcpr_synth.sdc``: before placement the reset input is a false path,
 because its tree is built only in layout.
 
@@ -671,9 +673,10 @@ hold check. Sign-off is at the slow (WC) and fast (BC) corners.
 router DRC or antenna violation, an unrouted net, negative setup or hold
 slack at either corner, or a report it cannot find or parse.
 
-Each routed netlist is proved equal to the RTL of its unit. One top-level
-test runs on the synthesized LANES 1 netlist of the whole block, with every
-register starting unknown, and a bound checker
+Each routed netlist is checked for equivalence with the RTL of its unit, and
+the README says which units are proved. One top-level test runs on the
+synthesized LANES 1 netlist of the whole block, with every register starting
+unknown, and a bound checker
 (``pnr/gate_sim/bcpr_gate_checker.sv``) requires every control output to be
 known from the second clock of reset on.
 

@@ -54,6 +54,10 @@ Units
      - APB4 slave, staged and pending modes, bank swap, table routing,
        training capture, events, interrupt
 
+bcpr_seg_buf hands each admitted beat to bcpr_int_fft in the cycle it writes
+the beat to the store, so the intensities need no store read. The store is
+read once per segment, by the stage-1 rotation.
+
 Shared blocks sit in their own files: the one-port RAM wrapper
 (``bcpr_ram_sp``), a FIFO on paired rows of one-port RAM
 (``bcpr_fifo_pr``), a skid buffer (``bcpr_skid``), the FFT cores and their

@@ -578,6 +578,12 @@ length of that window, and at most 1,553 with the longest window. Symbols
 that stage 2 receives outside the window do not read the table. The access
 is served before the next window begins and never waits for two windows.
 
+Every access is decided in its setup cycle, the cycle with PSEL high and
+PENABLE low. Whether it ends with PSLVERR, the value a register read returns
+and the effect of a register write are those of that cycle, and a table
+access is then carried out in its wait states. Where this specification
+speaks of the cycle of a write, it means that setup cycle.
+
 .. list-table::
    :header-rows: 1
 

@@ -46,7 +46,9 @@ test or run that covers it. Test names are those of ``make test``.
      - high
      - fd_mimo multiplies the IFFT inputs by a linear phase so that theta
        leaves the IFFTs circularly shifted to start at m.
-     - latency_late, window_sweep
+     - latency_late, which checks the latency of this case; window_sweep,
+       which checks the output of window starts from 0 to 2,044 and prints
+       their latency without checking it
    * - 4
      - With s a multiple of LANES, a 1,440-symbol window at P 32 and N_d 5 was
        legal for three phases only, and pilots at samples 250 and 1,797 were

@@ -4,8 +4,7 @@ Balikpapan-CPR design notes
 We build the slice as eight units in a chain, with the registers beside it.
 Every unit is written for LANES of 1 or 4, and the top passes LANES down.
 The arithmetic of every unit is fixed, bit for bit, by the interface
-specification, section Arithmetic. This note covers what passes between the
-units, the buffers between the stages and the flow-control rules.
+specification, section Arithmetic.
 
 Block diagram
 -------------

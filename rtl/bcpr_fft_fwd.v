@@ -9,8 +9,7 @@ module bcpr_fft_fwd #(
     input  wire                 rst_n,
     input  wire                 in_valid,
     input  wire [LANES*2*W-1:0] in_data,
-    // Framing follows from the beat count, and the bound checker holds
-    // in_last to it.
+    // Framing follows the beat count; the bound checker holds in_last to it
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                 in_last,
     /* verilator lint_on UNUSEDSIGNAL */

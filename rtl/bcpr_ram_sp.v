@@ -64,6 +64,7 @@ module bcpr_ram_sp #(
   endfunction
 
   function integer best_kind;
+    // Verilog-2005 functions take at least one input
     input integer unused;
     integer kind;
     begin

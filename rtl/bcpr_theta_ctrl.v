@@ -77,8 +77,8 @@ module bcpr_theta_ctrl #(
     spec_desc_reg <= spec_desc;
   end
 
-  // Samples m to e cover beats m / LANES to floor(e / LANES). The lane bits
-  // drop out of the beat numbers because m is a multiple of LANES.
+  // Samples m to e cover beats m / LANES to floor(e / LANES)
+  // m is a multiple of LANES, so the lane bits of both ends are unused
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`BCPR_LOG2_NFFT-1:0] desc_last = spec_desc_reg[`BCPR_D_LAST];
   wire [`BCPR_LOG2_NFFT-1:0] desc_first = spec_desc_reg[`BCPR_D_FIRST];

@@ -59,12 +59,18 @@ for model in dv/models/fakeram7_*.v; do
   cells+=(-v "$model")
 done
 
+# TESTBENCH
+# The unit checkers bind to the units' RTL, which the netlist does not hold,
+# so only the top's checker is kept.
+grep -v '^dv/bind/' dv/tb/tb.f > "$work/tb.f"
+sed -i '/^dv\/tb\/tb_top.sv$/i dv/bind/bcpr_top_checker.sv' "$work/tb.f"
+
 # SIMULATION
 status=0
 # shellcheck disable=SC2086
 poppy sim --error-exit 1 -nospecify --seed "$seed" --top tb_top -D TB_LANES=1 +incdir+rtl \
   "${cells[@]}" "${files[@]}" pnr/gate_sim/bcpr_top_netlist_wrap.v pnr/gate_sim/bcpr_gate_checker.sv \
-  -f dv/tb/tb.f "+case=$case_dir" $plusargs > "$work/sim.log" 2>&1 || status=$?
+  -f "$work/tb.f" "+case=$case_dir" $plusargs > "$work/sim.log" 2>&1 || status=$?
 summary=$(grep -E "^[0-9]+ passed, [0-9]+ failed$" "$work/sim.log" | tail -1 || true)
 passed=$(echo "$summary" | awk '{ print $1 }')
 failed=$(echo "$summary" | awk '{ print $3 }')

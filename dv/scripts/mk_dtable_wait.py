@@ -27,6 +27,9 @@ WINDOW_START = 250
 WINDOW_LENGTH = 1548
 
 # SCHEDULE
+# Each train of accesses starts 3,800 cycles after its segment's last beat,
+# ahead of the window's first table read, and its 260 accesses outlast the
+# window.
 FREE_ACCESSES = 24
 WINDOWS_ALONE = 7
 ACCESSES_PER_WINDOW = 260
@@ -125,7 +128,6 @@ def build(seed):
     case.accesses(FREE_ACCESSES)
     case.blank()
 
-    # one access train per window, shifted by one cycle each time
     case.comment(ALONE)
     for window in range(WINDOWS_ALONE):
         case.send()
@@ -134,7 +136,6 @@ def build(seed):
         case.accesses(ACCESSES_PER_WINDOW)
         case.blank()
 
-    # windows back to back behind a held sink
     case.comment(HELD)
     case.lines.append("sink_hold 1")
     for _ in range(HELD_WINDOWS):

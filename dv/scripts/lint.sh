@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Verilator and slang lint of rtl/bcpr.f at LANES 4 and 1, Verilator lint of the LANES 1 macro build and the Verible format check; a missing tool or file fails
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -50,6 +49,8 @@ mapfile -t model_files < <(ls dv/models/fakeram7_*.v 2>/dev/null)
 [ ${#model_files[@]} -gt 0 ] || { echo "missing files: dv/models/fakeram7_*.v"; exit 1; }
 echo "LANES=1 macro build waivers in force: $((inline_waivers + file_waivers))" \
   "($inline_waivers inline pragmas in rtl/bcpr.f, $file_waivers entries in $waiver_file)"
+# Verilator takes the macro build at LANES 1 only, because its lint of the
+# LANES 4 macro build runs for several minutes. Slang takes both.
 if verilator --lint-only -Wall -Irtl --top-module bcpr_top -GLANES=1 -DBCPR_MACROS \
     dv/verilator/lint_waivers.vlt -f rtl/bcpr.f "${model_files[@]}" \
     >build/lint/verilator_lanes1_macros.log 2>&1; then
@@ -59,6 +60,18 @@ else
   echo "verilator LANES=1 macro build FAILED"
   status=1
 fi
+
+for lanes in 4 1; do
+  log=build/lint/slang_lanes${lanes}_macros.log
+  if slang --top bcpr_top -G LANES="$lanes" -D BCPR_MACROS -f rtl/bcpr.f "${model_files[@]}" \
+      >"$log" 2>&1 && ! grep -q "warning:" "$log"; then
+    echo "slang LANES=$lanes macro build clean"
+  else
+    cat "$log"
+    echo "slang LANES=$lanes macro build FAILED"
+    status=1
+  fi
+done
 
 # FORMAT
 unformatted=0

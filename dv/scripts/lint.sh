@@ -49,8 +49,8 @@ mapfile -t model_files < <(ls dv/models/fakeram7_*.v 2>/dev/null)
 [ ${#model_files[@]} -gt 0 ] || { echo "missing files: dv/models/fakeram7_*.v"; exit 1; }
 echo "LANES=1 macro build waivers in force: $((inline_waivers + file_waivers))" \
   "($inline_waivers inline pragmas in rtl/bcpr.f, $file_waivers entries in $waiver_file)"
-# Verilator takes the macro build at LANES 1 only, because its lint of the
-# LANES 4 macro build runs for several minutes. Slang takes both.
+# Verilator lints the macro build at LANES 1 only, to keep make lint short,
+# because at LANES 4 it adds close to two minutes. Slang takes both.
 if verilator --lint-only -Wall -Irtl --top-module bcpr_top -GLANES=1 -DBCPR_MACROS \
     dv/verilator/lint_waivers.vlt -f rtl/bcpr.f "${model_files[@]}" \
     >build/lint/verilator_lanes1_macros.log 2>&1; then

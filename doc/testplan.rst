@@ -3,9 +3,12 @@ Balikpapan-CPR top-level test plan
 
 We verify ``bcpr_top`` from the specification alone. Every test is a case
 directory made by ``model/gen.py`` (or by ``dv/scripts/mk_case.py`` for the
-hand-written scenarios in ``dv/tests/cases``), run by one testbench,
-``dv/tb/tb_top.sv``, and judged bit for bit against the reference model. The
-unit tests of the blocks are planned elsewhere.
+scenarios in ``dv/tests/cases``), run by one testbench, ``dv/tb/tb_top.sv``,
+and judged bit for bit against the reference model. The scenarios are
+hand-written, except ``dtable_wait.txt``, which
+``dv/scripts/mk_dtable_wait.py`` writes. Each unit also has a testbench of
+its own under ``dv/unit``, which ``make test`` runs through
+``dv/scripts/run_units.sh``.
 
 The hand-written scenarios send no segment after a bank swap has been
 requested, so every segment in them runs with both stages bypassed and
@@ -202,6 +205,9 @@ The list is ``dv/tests/tests.txt``. ``make test`` runs all of it, and
      - every pilot phase, legal and illegal windows, WINDOW_ILLEGAL
    * - window_sweep
      - window starts and lengths, commits between segments
+   * - window_sweep_latency
+     - the window sweep with another seed and the latency bound checked on
+       every window, the illegal ones included
    * - latency_late
      - late legal windows against the latency target
    * - sink_stall
@@ -296,6 +302,10 @@ The list is ``dv/tests/tests.txt``. ``make test`` runs all of it, and
        access meets a window's first table read and waits 1,553 wait states,
        the bound. Two more windows then pass stage 2 as close together as
        the output credit allows, and every access is served between them
+   * - smoke_macros, back_to_back_macros, capture_macros,
+       wiener_p16_lanes1_macros
+     - the same scenarios on the macro build, where a RAM's read data is
+       held only until its next write or disabled cycle
    * - dtable_wait_s2_lanes1
      - the same with both stages running, on the longest window legal at
        P 16 and N_d 3 (1,520 symbols), whose first table read meets one
@@ -332,6 +342,9 @@ line and branch coverage of ``make coverage``.
      - reset while a stream is active
    * - ``c_apb_first_cycle``, ``c_sos_first_cycle``
      - APB setup and segment start in the first cycle after reset
+   * - ``c_apb_d_wait_bound``
+     - a D table access at LANES 1 waiting exactly the bound of 1,553 wait
+       states
 
 ``tb_top.sv`` carries four more for the reset and strobe scenarios:
 
@@ -346,9 +359,6 @@ line and branch coverage of ``make coverage``.
      - reset on an APB setup phase and in an APB wait state
    * - ``c_apb_partial_strobe``
      - a write with PSTRB other than 0xF ending with PSLVERR
-   * - ``c_apb_d_wait_bound``
-     - a D table access at LANES 1 waiting exactly the bound of 1,553 wait
-       states
 
 Coverage
 --------
@@ -397,7 +407,10 @@ Other targets
 -------------
 
 - ``make lint`` runs Verilator ``-Wall`` and slang on ``rtl/bcpr.f`` at LANES
-  4 and 1. Waivers go in ``dv/verilator/lint_waivers.vlt`` with a reason each.
+  4 and 1. On the macro build, with the macro models of ``dv/models``,
+  Verilator runs at LANES 1 and slang at LANES 4 and 1. It also checks the
+  Verible format of the RTL and the bound checkers. Waivers go in
+  ``dv/verilator/lint_waivers.vlt`` with a reason each.
 - ``make coverage`` is described above.
 
 Formal proofs

@@ -5,6 +5,10 @@ Tests of one LANES whose tables are designed from the same options run one
 after another in a single simulation, with a reset between them. Reset keeps
 the tables, so only the first case of such a chain loads them in full. Each
 test keeps its own verdict.
+
+With --alone every test runs in a simulation of its own, loads its tables in
+full and starts from random register values, at the price of one compile and
+one table load per test.
 """
 
 import argparse
@@ -169,8 +173,12 @@ def table_seed(key):
     return 1000 + zlib.crc32(repr(key[1:]).encode()) % 9000
 
 
-def make_chains(tests, jobs):
+def make_chains(tests, jobs, alone=False):
     """Split the tests into chains, one simulation each, of about equal cost."""
+    if alone:
+        chains = [[test] for test in tests]
+        chains.sort(key=lambda chain: -chain[0].cost())
+        return chains
     groups = {}
     hand = {}
     for test in tests:
@@ -425,6 +433,8 @@ def main():
     parser.add_argument("--lanes", type=int, choices=[1, 4], help="run every test at this LANES")
     parser.add_argument("--macros", action="store_true",
                         help="run every test on the build with RAM macros and their models")
+    parser.add_argument("--alone", action="store_true",
+                        help="run every test in a simulation of its own, from random register values")
     parser.add_argument("--dry-run", action="store_true", help="print the chains and stop")
     parser.add_argument("--plusargs", default="", help="extra testbench settings for every test")
     parser.add_argument("--known", default="dv/tests/known_issues.txt",
@@ -481,7 +491,7 @@ def main():
     if clashes:
         sys.exit(f"tests listed twice with the same seed: {clashes}")
 
-    chains = make_chains(tests, args.jobs)
+    chains = make_chains(tests, args.jobs, args.alone)
     if args.dry_run:
         for number, chain in enumerate(chains):
             cost = FULL_LOAD_CYCLES + sum(test.cost() for test in chain)

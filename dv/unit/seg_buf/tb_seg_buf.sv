@@ -267,6 +267,9 @@ module tb_seg_buf;
   int n_segments, n_aborted, n_illegal_seen, n_s2_runs, n_s1_only, n_orphans;
   int n_credit_blocked, n_slot_blocked, n_reads, n_resets, n_reset_admits;
   int n_held_admits, n_held_waits;
+  int n_short_resets, n_ready_on_reset_edge;
+  int blocked_run;  // cycles a beat has waited between segments for a slot or credit
+  int held_run;  // cycles the held start beat has waited for a slot or credit
 
   task automatic expect_beat(input logic [BEAT_W-1:0] data, input bit pad, input int due);
     exp_beat_t e;
@@ -414,6 +417,8 @@ module tb_seg_buf;
     spec_pending = 0;
     read_state = 0;
     stall_run = 0;
+    blocked_run = 0;
+    held_run = 0;
     prev_fft_pad = 0;
     for (int i = 0; i < READ_LAT; i++) read_pipe[i].valid = 0;
   endfunction
@@ -454,8 +459,10 @@ module tb_seg_buf;
     if (!rst_n) begin
       if (s_axis_tready && reset_cycles > 0) fail("ready during reset");
       if (fft_in_valid && reset_cycles > 0) fail("fft_in beat during reset");
+      // The model is cleared on the first reset edge, because a reset may last
+      // a single cycle. Pulses seen on that edge still belong to the old state.
       reset_cycles++;
-      if (reset_cycles == 2) begin
+      if (reset_cycles == 1) begin
         compare_events("reset");
         clear_model();
       end
@@ -495,8 +502,11 @@ module tb_seg_buf;
           if (prev_credit_ok && prev_slot_ok)
             fail("held start beat not admitted with a slot and credit free");
           n_held_waits++;
+          held_run++;
           if (!prev_credit_ok) n_credit_blocked++;
           else if (!prev_slot_ok) n_slot_blocked++;
+        end else begin
+          held_run = 0;
         end
       end
 
@@ -536,8 +546,11 @@ module tb_seg_buf;
         if (credit_ok && slot_ok) stall_run++;
         else stall_run = 0;
         if (stall_run > 2) fail("beat held off between segments with a slot and a credit free");
+        if (credit_ok && slot_ok) blocked_run = 0;
+        else blocked_run++;
       end else begin
-        stall_run = 0;
+        stall_run   = 0;
+        blocked_run = 0;
       end
 
       prev_credit_ok = credit_ok;
@@ -686,6 +699,67 @@ module tb_seg_buf;
     n_resets++;
   endtask
 
+  // One-cycle resets, a single one or two with one high edge between them.
+  // The beat offered from the first cycle after the first reset is held until
+  // taken: the first cycle after each reset refuses it, the second cycle after
+  // the last reset takes it, and a start beat is admitted in the third.
+  task automatic short_resets(input int resets, input bit sos, input bit start_on_reset_edge);
+    src_beat_t beat;
+    source_held = 1;
+    @(negedge clk);
+    rst_n <= 1'b0;
+    if (start_on_reset_edge) begin
+      beat = make_beat(1);
+      s_axis_tvalid <= 1'b1;
+      s_axis_tdata  <= beat.data;
+      s_axis_tuser  <= beat.user;
+    end
+    beat = make_beat(sos);
+    for (int r = 0; r < resets; r++) begin
+      @(negedge clk);
+      if (r == 0) begin
+        s_axis_tvalid <= 1'b1;
+        s_axis_tdata  <= beat.data;
+        s_axis_tuser  <= beat.user;
+      end
+      rst_n <= 1'b1;
+      #1;
+      if (s_axis_tready) fail("ready in the first cycle after a one-cycle reset");
+      if (admit) fail("admission in the first cycle after a one-cycle reset");
+      if (r + 1 < resets) begin
+        @(negedge clk);
+        rst_n <= 1'b0;
+        #1;
+        if (s_axis_tready) n_ready_on_reset_edge++;
+      end
+    end
+
+    // the model was cleared on the last reset edge
+    src_q.delete();
+    src_q.push_back(beat);
+    if (sos) repeat (BEATS - 1) src_q.push_back(make_beat(0));
+    @(negedge clk);
+    if (!s_axis_tready) fail("beat not taken in the second cycle after a one-cycle reset");
+    if (admit) fail("admission in the second cycle after a one-cycle reset");
+    @(negedge clk);
+    s_axis_tvalid <= 1'b0;
+    if (sos && !admit) fail("start beat not admitted in the third cycle after a one-cycle reset");
+    if (!sos && admit) fail("beat without SOS admitted after a one-cycle reset");
+    #1 source_held = 0;
+    n_short_resets++;
+  endtask
+
+  task automatic wait_blocked(input bit held);
+    int guard;
+    guard = 0;
+    while ((held ? held_run : blocked_run) < 4 && guard < 40 * BEATS) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (guard >= 40 * BEATS)
+      fail(held ? "no held start beat waited for a slot" : "no beat waited between segments");
+  endtask
+
   // The reference must reproduce the example of the specification: at P = 32
   // and N_d = 5 a 1,440-symbol window is legal for exactly 12 phases.
   task automatic check_reference();
@@ -764,6 +838,37 @@ module tb_seg_buf;
     reset_mid_segment();
     wait_segments(`TB_SEGMENTS / 2);
 
+    // one-cycle reset in mid-segment, with a start beat on the reset edge
+    while (!(m_open && m_next > 4 && cycle - last_admit_cycle > 12)) @(posedge clk);
+    short_resets(1, 1, 1);
+    wait_segments(2);
+
+    // one-cycle reset while a beat waits between segments for a store slot,
+    // then a beat without SOS
+    gap_pct = 0;
+    short_pct = 0;
+    orphan_pct = 0;
+    store_delay_min = 2 * BEATS;
+    store_delay_max = 4 * BEATS;
+    wait_blocked(0);
+    short_resets(1, 0, 0);
+    wait_segments(1);
+
+    // one-cycle reset while a held start beat waits for a store slot
+    short_pct = 60;
+    wait_blocked(1);
+    short_resets(1, 1, 0);
+    store_delay_min = 0;
+    store_delay_max = 16;
+    short_pct = 0;
+    wait_segments(2);
+
+    // two one-cycle resets back to back in mid-segment
+    gap_pct = 10;
+    while (!(m_open && m_next > 4 && cycle - last_admit_cycle > 12)) @(posedge clk);
+    short_resets(2, 1, 1);
+    wait_segments(2);
+
     drain();
     compare_events("end");
 
@@ -773,10 +878,12 @@ module tb_seg_buf;
              n_credit_blocked, n_slot_blocked, n_reads, n_resets);
     $display("held start beats admitted %0d, cycles a held beat waited for a slot or credit %0d",
              n_held_admits, n_held_waits);
+    $display("one-cycle resets %0d, ready shown on the second of two back-to-back resets %0d",
+             n_short_resets, n_ready_on_reset_edge);
     if (n_aborted == 0 || n_illegal_seen == 0 || n_s2_runs == 0 || n_s1_only == 0 ||
         n_orphans == 0 || n_credit_blocked == 0 || n_slot_blocked == 0 || n_reads == 0 ||
         n_held_admits == 0 ||
-        n_reset_admits != 2)
+        n_reset_admits != 2 || n_short_resets != 4)
       fail("a case was not covered");
     if (errors == 0) $display("PASS tb_seg_buf LANES=%0d", LANES);
     else $fatal(1, "FAIL tb_seg_buf LANES=%0d: %0d errors", LANES, errors);

@@ -79,9 +79,13 @@ module tb_seg_buf;
   int errors = 0;
   int cycle = 0;
 
+  localparam int ERROR_LIMIT = 50;
+
   task automatic fail(input string msg);
     $error("cycle %0d: %s", cycle, msg);
     errors++;
+    if (errors >= ERROR_LIMIT)
+      $fatal(1, "FAIL tb_seg_buf LANES=%0d: stopped at %0d errors", LANES, errors);
   endtask
 
   // REFERENCE CALCULATIONS
@@ -650,10 +654,36 @@ module tb_seg_buf;
   end
 
   // TEST SEQUENCE
+  // A wait that runs out fails the test and ends it, so a fault cannot hang it.
   task automatic wait_segments(input int count);
     int target;
+    int guard;
     target = n_segments + count;
-    while (n_segments < target) @(posedge clk);
+    guard  = 0;
+    while (n_segments < target && guard < (count + 2) * 40 * BEATS) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (n_segments < target)
+      $fatal(
+          1,
+          "FAIL tb_seg_buf LANES=%0d: %0d of %0d segments admitted",
+          LANES,
+          count - (target - n_segments),
+          count
+      );
+  endtask
+
+  // Well inside an open segment, away from its admission
+  task automatic wait_mid_segment();
+    int guard;
+    guard = 0;
+    while (!(m_open && m_next > 4 && cycle - last_admit_cycle > 12) && guard < 40 * BEATS) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (guard >= 40 * BEATS)
+      $fatal(1, "FAIL tb_seg_buf LANES=%0d: no open segment to reset", LANES);
   endtask
 
   task automatic drain();
@@ -671,7 +701,7 @@ module tb_seg_buf;
 
   // Reset while a segment is being written, well after its admission.
   task automatic reset_mid_segment();
-    while (!(m_open && m_next > 4 && cycle - last_admit_cycle > 12)) @(posedge clk);
+    wait_mid_segment();
     @(negedge clk) rst_n <= 1'b0;
     repeat ($urandom_range(2, 4)) @(negedge clk);
     // A start beat offered in the first cycle after reset waits that cycle
@@ -757,7 +787,12 @@ module tb_seg_buf;
       guard++;
     end
     if (guard >= 40 * BEATS)
-      fail(held ? "no held start beat waited for a slot" : "no beat waited between segments");
+      $fatal(
+          1,
+          "FAIL tb_seg_buf LANES=%0d: %s",
+          LANES,
+          held ? "no held start beat waited for a slot" : "no beat waited between segments"
+      );
   endtask
 
   // The reference must reproduce the example of the specification: at P = 32
@@ -839,7 +874,7 @@ module tb_seg_buf;
     wait_segments(`TB_SEGMENTS / 2);
 
     // one-cycle reset in mid-segment, with a start beat on the reset edge
-    while (!(m_open && m_next > 4 && cycle - last_admit_cycle > 12)) @(posedge clk);
+    wait_mid_segment();
     short_resets(1, 1, 1);
     wait_segments(2);
 
@@ -865,7 +900,7 @@ module tb_seg_buf;
 
     // two one-cycle resets back to back in mid-segment
     gap_pct = 10;
-    while (!(m_open && m_next > 4 && cycle - last_admit_cycle > 12)) @(posedge clk);
+    wait_mid_segment();
     short_resets(2, 1, 1);
     wait_segments(2);
 

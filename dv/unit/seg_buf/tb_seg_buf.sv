@@ -274,6 +274,7 @@ module tb_seg_buf;
   int n_short_resets, n_ready_on_reset_edge;
   int blocked_run;  // cycles a beat has waited between segments for a slot or credit
   int held_run;  // cycles the held start beat has waited for a slot or credit
+  int cut_cycle;
 
   task automatic expect_beat(input logic [BEAT_W-1:0] data, input bit pad, input int due);
     exp_beat_t e;
@@ -525,6 +526,7 @@ module tb_seg_buf;
           m_held_beat.data = s_axis_tdata;
           m_held_beat.user = s_axis_tuser;
           m_held_from = expq[$].due;
+          cut_cycle = cycle;
         end else if (sos) begin
           if (m_held) fail("start beat taken while one is held");
           if (!credit_ok) fail("admitted with no spectrum credit");
@@ -795,6 +797,18 @@ module tb_seg_buf;
       );
   endtask
 
+  // Padding of a cut segment, away from the cut and from the last admission
+  task automatic wait_mid_padding();
+    int guard;
+    guard = 0;
+    while (!(m_held && cycle >= cut_cycle + 6 && cycle + 2 < m_held_from &&
+             cycle - last_admit_cycle > 12) && guard < 40 * BEATS) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (guard >= 40 * BEATS) $fatal(1, "FAIL tb_seg_buf LANES=%0d: no padding to reset", LANES);
+  endtask
+
   // The reference must reproduce the example of the specification: at P = 32
   // and N_d = 5 a 1,440-symbol window is legal for exactly 12 phases.
   task automatic check_reference();
@@ -895,6 +909,11 @@ module tb_seg_buf;
     short_resets(1, 1, 0);
     store_delay_min = 0;
     store_delay_max = 16;
+    wait_segments(2);
+
+    // one-cycle reset while a cut segment is padded
+    wait_mid_padding();
+    short_resets(1, 1, 0);
     short_pct = 0;
     wait_segments(2);
 
@@ -918,7 +937,7 @@ module tb_seg_buf;
     if (n_aborted == 0 || n_illegal_seen == 0 || n_s2_runs == 0 || n_s1_only == 0 ||
         n_orphans == 0 || n_credit_blocked == 0 || n_slot_blocked == 0 || n_reads == 0 ||
         n_held_admits == 0 ||
-        n_reset_admits != 2 || n_short_resets != 4)
+        n_reset_admits != 2 || n_short_resets != 5)
       fail("a case was not covered");
     if (errors == 0) $display("PASS tb_seg_buf LANES=%0d", LANES);
     else $fatal(1, "FAIL tb_seg_buf LANES=%0d: %0d errors", LANES, errors);

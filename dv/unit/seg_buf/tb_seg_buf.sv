@@ -892,7 +892,7 @@ module tb_seg_buf;
     short_resets(1, 1, 1);
     wait_segments(2);
 
-    // one-cycle reset while a beat waits between segments for a store slot,
+    // one-cycle reset while a beat waits between segments for a slot or credit,
     // then a beat without SOS
     gap_pct = 0;
     short_pct = 0;

@@ -114,6 +114,9 @@ simulator. Each simulation starts from a random register state. Tests that
 share a table set run in one simulation with a reset between them, so only
 the first of them starts from random values and the others from the state
 that reset leaves.
+``run_tests.py --alone`` runs every test in a simulation of its own instead,
+so that every test starts from random values. Each test then compiles the
+top and loads its tables in full, so ``make test`` keeps the chains.
 
 Plusargs
 ~~~~~~~~
@@ -310,6 +313,38 @@ The list is ``dv/tests/tests.txt``. ``make test`` runs all of it, and
      - the same with both stages running, on the longest window legal at
        P 16 and N_d 3 (1,520 symbols), whose first table read meets one
        access that then waits 1,525 wait states
+
+Runs outside CI
+---------------
+
+Two runs of the whole list are not part of ``make test``. We made each once
+on the RTL of this release, two simulations of one thread each at a time,
+while other jobs shared the machine. The ``--alone`` run starts every test
+from random register values. The ``--macros`` run puts every test on the
+macro build, where the behavioural macro models check that no RAM output is
+used after its read cycle. Both ran before window_sweep_latency was added.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Simulations
+     - Tests
+     - Passed
+     - Failed
+     - Wall time
+   * - ``run_tests.py --alone --jobs 2 --threads 1``
+     - 67
+     - 67
+     - 67
+     - 0
+     - 3,217 s
+   * - ``run_tests.py --macros --jobs 2 --threads 1``
+     - 11
+     - 67
+     - 67
+     - 0
+     - 1,206 s
 
 Cover points
 ------------

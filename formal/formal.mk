@@ -10,6 +10,7 @@ FORMAL_JOBS := \
   seg_buf.prove seg_buf.cover \
   int_fft.prove int_fft.cover \
   latency_out.bmc latency_out.cover \
+  latency_out.prove latency_out.prove4 latency_out.bmc4 latency_out.cover4 \
   latency_seg_buf.bmc latency_seg_buf.cover \
   latency_theta.bmc latency_theta.cover \
   latency_fd_mimo.issue latency_fd_mimo.done latency_fd_mimo.cover \

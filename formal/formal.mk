@@ -17,7 +17,8 @@ FORMAL_JOBS := \
   latency_pilot.prove latency_pilot.cover \
   latency_wiener.prove latency_wiener.cover \
   latency_waits.feed_slack latency_waits.stage2 latency_waits.cover \
-  latency_waits.feed
+  latency_waits.feed \
+  latency_waits.prove latency_waits.prove_small
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
 

@@ -6,12 +6,15 @@
 #
 # prove, prove4: full output FIFO (1,548 and 387 beats), data path cut, the
 # watched beat followed by counting the output beats ahead of it. Proved by
-# k-induction with the harness invariants (at most 7 beats owed, at most 2
-# unfetched FIFO entries and 3 in the head).
+# k-induction with the harness invariants, which hold with the sink ready:
+# at most 7 beats owed, at most 2 FIFO entries not yet fetched and at most 3
+# in the head queue or on their way to it.
 # bmc, bmc4: the FIFO cut to 8 beats and 1- or 2-bit samples, with the
 # watched sample tagged in the data, which checks that it leaves on the beat
 # the count gives. Bounded to depth 24, three full windows at LANES 1 and
-# more than six at LANES 4.
+# more than two at LANES 4.
+# cover, cover4: full size, a watched beat that leaves exactly 7 and 8
+# cycles after it arrives.
 [tasks]
 bmc
 prove

@@ -426,65 +426,65 @@ module bcpr_theta_waits_formal #(
   // PHASE INVARIANTS
   always @(posedge clk) begin
     if (past_valid_reg && rst_n) begin
-      i_since :
+      a_since :
       assert (since_done_reg == (rec_valid_reg[0] ?
           ((rec_age_reg[0] < AGE_W'(GAP)) ? TIME_W'(rec_age_reg[0]) : TIME_W'(GAP)) : TIME_W'(GAP)));
-      i_order : assert (rec_valid_reg[0] || !rec_valid_reg[1]);
-      i_order_old : assert (rec_valid_reg[1] || !rec_valid_reg[2]);
+      a_order : assert (rec_valid_reg[0] || !rec_valid_reg[1]);
+      a_order_old : assert (rec_valid_reg[1] || !rec_valid_reg[2]);
       if (rec_valid_reg[1]) begin
-        i_gap1 :
+        a_gap1 :
         assert ({1'b0, rec_age_reg[1]} >= {1'b0, rec_age_reg[0]} + (AGE_W + 1)'(GAP) ||
                          rec_age_reg[1] == AGE_MAX);
       end
       if (rec_valid_reg[2]) begin
-        i_gap2 :
+        a_gap2 :
         assert ({1'b0, rec_age_reg[2]} >= {1'b0, rec_age_reg[1]} + (AGE_W + 1)'(GAP) ||
                          rec_age_reg[2] == AGE_MAX);
       end
 
       // Slot read
-      i_done : assert (dut.spec_done_reg == (rec_valid_reg[0] && rec_age_reg[0] == 1));
-      i_ptr_queue : assert (ptr_queue == count3(in_queue));
-      i_head_valid :
+      a_done : assert (dut.spec_done_reg == (rec_valid_reg[0] && rec_age_reg[0] == 1));
+      a_ptr_queue : assert (ptr_queue == count3(in_queue));
+      a_head_valid :
       assert (dut.head_valid_reg == (rec_valid_reg[0] && rec_age_reg[0] >= 3 &&
           rec_age_reg[0] <= AGE_W'(READ_AGE)));
       if (rec_valid_reg[0] && rec_age_reg[0] >= 4 && rec_age_reg[0] < AGE_W'(READ_AGE)) begin
-        i_room_ok : assert (dut.room_ok_reg);
+        a_room_ok : assert (dut.room_ok_reg);
       end
       if (dut.room_ok_reg) begin
-        i_room_when :
+        a_room_when :
         assert (rec_valid_reg[0] && rec_age_reg[0] >= 4 && rec_age_reg[0] <= AGE_W'(READ_AGE + 1));
       end
       if (rec_valid_reg[0] && rec_age_reg[0] >= 3 && rec_age_reg[0] <= AGE_W'(READ_AGE)) begin
-        i_head_last : assert (dut.head_last_beat_reg == rec_last_beat_reg[0]);
+        a_head_last : assert (dut.head_last_beat_reg == rec_last_beat_reg[0]);
       end
-      i_rd_en : assert (dut.spec_rd_en_reg == (reading != 0));
+      a_rd_en : assert (dut.spec_rd_en_reg == (reading != 0));
       if (reading[0])
-        i_rd_addr0 :
+        a_rd_addr0 :
         assert (dut.spec_rd_addr_reg == BEAT_ADDR_W'(rec_age_reg[0] - AGE_W'(READ_AGE)));
       if (reading[1])
-        i_rd_addr1 :
+        a_rd_addr1 :
         assert (dut.spec_rd_addr_reg == BEAT_ADDR_W'(rec_age_reg[1] - AGE_W'(READ_AGE)));
-      if (reading == 0) i_rd_idle : assert (dut.spec_rd_addr_reg == 0);
-      i_reading_one : assert (!reading[2] && !(reading[0] && reading[1]));
-      i_release :
+      if (reading == 0) a_rd_idle : assert (dut.spec_rd_addr_reg == 0);
+      a_reading_one : assert (!reading[2] && !(reading[0] && reading[1]));
+      a_release :
       assert (dut.spec_release_reg == (rec_valid_reg[0] && rec_age_reg[0] == AGE_W'(READ_AGE)));
-      i_read_owed :
+      a_read_owed_age :
       assert (read_owed_reg == (rec_valid_reg[0] && rec_age_reg[0] <= AGE_W'(READ_AGE)));
-      if (read_owed_reg) i_read_wait : assert (read_wait_reg == 4'(rec_age_reg[0]));
-      i_free :
+      if (read_owed_reg) a_read_wait_age : assert (read_wait_reg == 4'(rec_age_reg[0]));
+      a_free :
       assert (dut.free_reg == FREE_W'(THETA_BEATS - theta_held[0] - theta_held[1] - theta_held[2]));
 
       // Inverse FFT input and output
-      i_ptr_ifft : assert (ptr_ifft == count3(in_ifft));
-      i_ptr_guard : assert (ptr_guard == count3(in_guard));
-      i_ptr_grant : assert (ptr_grant == count3(granting));
-      i_start_owed : assert (start_owed_reg == (start_owed != 0));
+      a_ptr_ifft : assert (ptr_ifft == count3(in_ifft));
+      a_ptr_guard : assert (ptr_guard == count3(in_guard));
+      a_ptr_grant : assert (ptr_grant == count3(granting));
+      a_start_owed_age : assert (start_owed_reg == (start_owed != 0));
 
       // Stage 2
-      i_busy : assert (dut.s2_busy_reg == (busy != 0));
-      i_y_recent : assert (dut.y_recent_reg == (y_after != 0));
-      i_read_active : assert (dut.read_active_reg == (popping != 0));
+      a_busy : assert (dut.s2_busy_reg == (busy != 0));
+      a_y_recent : assert (dut.y_recent_reg == (y_after != 0));
+      a_read_active : assert (dut.read_active_reg == (popping != 0));
     end
   end
 
@@ -499,45 +499,45 @@ module bcpr_theta_waits_formal #(
       always @(posedge clk) begin
         if (past_valid_reg && rst_n) begin
           if (on) begin
-            i_record :
+            a_record :
             assert (rec_beats_reg[index] != 0 && rec_beats_reg[index] <= 12'(OUT_DEPTH) &&
                                rec_beats_reg[index] <= 12'(rec_last_beat_reg[index]) + 1'b1 &&
                                last_beat <= AGE_W'((MAX_SPAN - 1) / LANES));
           end
           if (on && age >= 2 && age <= AGE_W'(GO_AGE)) begin
-            i_queue_last : assert (dut.queue_last_beat_reg[slot] == rec_last_beat_reg[index]);
-            i_queue_beats :
+            a_queue_last : assert (dut.queue_last_beat_reg[slot] == rec_last_beat_reg[index]);
+            a_queue_beats :
             assert (12'(dut.queue_desc_reg[slot][`BCPR_D_LEN] >> LANE_BITS) == rec_beats_reg[index]);
           end
           if (head_ready[index]) begin
-            i_s2_head_last : assert (dut.s2_head_last_beat_reg == rec_last_beat_reg[index]);
-            i_s2_head_beats : assert (12'(head_length >> LANE_BITS) == rec_beats_reg[index]);
+            a_s2_head_last : assert (dut.s2_head_last_beat_reg == rec_last_beat_reg[index]);
+            a_s2_head_beats : assert (12'(head_length >> LANE_BITS) == rec_beats_reg[index]);
           end
           if (start_owed[index]) begin
-            i_start_wait : assert (start_wait_reg == 4'(age - AGE_W'(OUT_AGE)));
+            a_start_wait_age : assert (start_wait_reg == 4'(age - AGE_W'(OUT_AGE)));
           end
           if (popping[index]) begin
-            i_read_count :
+            a_read_count :
             assert (AGE_W'(dut.read_count_reg) == last_beat - (age - AGE_W'(POP_AGE)));
           end
           if (on && age == AGE_W'(POP_AGE)) begin
-            i_s2_beats : assert (s2_beats == rec_beats_reg[index]);
+            a_s2_beats : assert (s2_beats == rec_beats_reg[index]);
           end
           if (held[index]) begin
-            i_credit_held : assert (age <= y_last_age[index] + AGE_W'(CREDIT_TAIL));
+            a_credit_held : assert (age <= y_last_age[index] + AGE_W'(CREDIT_TAIL));
           end
           if (charged[index] && !held[index]) begin
-            i_credit_back : assert (age >= y_last_age[index] + 2);
+            a_credit_back : assert (age >= y_last_age[index] + 2);
           end
           if (y_latest[index]) begin
             if (age <= y_last_age[index]) begin
-              i_idle_low : assert (!idle_reg && !tail_on_reg);
+              a_idle_low : assert (!idle_reg && !tail_on_reg);
             end else if (age < y_last_age[index] + AGE_W'(IDLE_TAIL)) begin
-              i_idle_tail :
+              a_idle_tail :
               assert ((tail_on_reg && !idle_reg &&
                   AGE_W'(tail_reg) == age - y_last_age[index]) || (!tail_on_reg && idle_reg));
             end else begin
-              i_idle_back : assert (idle_reg && !tail_on_reg);
+              a_idle_back : assert (idle_reg && !tail_on_reg);
             end
           end
         end
@@ -550,7 +550,7 @@ module bcpr_theta_waits_formal #(
     for (index = 0; index < SPEC_DELAY; index = index + 1) begin : g_spec_pipe
       always @(posedge clk) begin
         if (past_valid_reg && rst_n) begin
-          i_in_valid :
+          a_in_valid :
           assert (dut.in_valid_pipe_reg[index] == (reading_at(
               rec_valid_reg[0], rec_age_reg[0], index + 1
           ) || reading_at(
@@ -558,7 +558,7 @@ module bcpr_theta_waits_formal #(
           ) || reading_at(
               rec_valid_reg[2], rec_age_reg[2], index + 1
           )));
-          i_in_last :
+          a_in_last :
           assert (dut.in_last_pipe_reg[index] == (age_is(
               rec_valid_reg[0], rec_age_reg[0], READ_AGE + BEATS + index
           ) || age_is(
@@ -573,7 +573,7 @@ module bcpr_theta_waits_formal #(
     for (index = 0; index < 4; index = index + 1) begin : g_begin_pipe
       always @(posedge clk) begin
         if (past_valid_reg && rst_n) begin
-          i_begin :
+          a_begin :
           assert (dut.begin_pipe_reg[index] == (age_is(
               rec_valid_reg[0], rec_age_reg[0], OUT_AGE + 1 + index
           ) || age_is(
@@ -588,7 +588,7 @@ module bcpr_theta_waits_formal #(
     for (index = 1; index <= Y_STAGE; index = index + 1) begin : g_y_pipe
       always @(posedge clk) begin
         if (past_valid_reg && rst_n) begin
-          i_valid :
+          a_valid :
           assert (dut.valid_pipe_reg[index] == (popping_at(
               0, index
           ) || popping_at(
@@ -596,7 +596,7 @@ module bcpr_theta_waits_formal #(
           ) || popping_at(
               2, index
           )));
-          i_first :
+          a_first :
           assert (dut.first_pipe_reg[index] == (age_is(
               rec_valid_reg[0], rec_age_reg[0], POP_AGE + index
           ) || age_is(
@@ -604,7 +604,7 @@ module bcpr_theta_waits_formal #(
           ) || age_is(
               rec_valid_reg[2], rec_age_reg[2], POP_AGE + index
           )));
-          i_last :
+          a_last :
           assert (dut.last_pipe_reg[index] == (last_at(
               0, index
           ) || last_at(
@@ -645,7 +645,7 @@ module bcpr_theta_waits_formal #(
 
   always @(posedge clk) begin
     if (past_valid_reg && rst_n) begin
-      i_ifft_open :
+      a_ifft_open :
       assert (ifft_block_open_reg == (open_at(
           rec_valid_reg[0], rec_age_reg[0]
       ) || open_at(
@@ -653,36 +653,36 @@ module bcpr_theta_waits_formal #(
       ) || open_at(
           rec_valid_reg[2], rec_age_reg[2]
       )));
-      i_ifft_new : assert (ifft_new_busy_reg == (new_on && new_age <= AGE_W'(OUT_AGE)));
+      a_ifft_new : assert (ifft_new_busy_reg == (new_on && new_age <= AGE_W'(OUT_AGE)));
       if (ifft_new_busy_reg)
-        i_ifft_new_time : assert (AGE_W'(ifft_new_time_reg) == new_age - AGE_W'(IN_AGE));
-      i_ifft_old : assert (ifft_old_busy_reg == (old_on && old_age <= AGE_W'(OUT_AGE)));
+        a_ifft_new_time : assert (AGE_W'(ifft_new_time_reg) == new_age - AGE_W'(IN_AGE));
+      a_ifft_old : assert (ifft_old_busy_reg == (old_on && old_age <= AGE_W'(OUT_AGE)));
       if (ifft_old_busy_reg)
-        i_ifft_old_time : assert (AGE_W'(ifft_old_time_reg) == old_age - AGE_W'(IN_AGE));
+        a_ifft_old_time : assert (AGE_W'(ifft_old_time_reg) == old_age - AGE_W'(IN_AGE));
 
       // Output credit
-      i_windows : assert (windows_reg <= 2'(count3(charged)));
-      i_credit_sum :
+      a_windows : assert (windows_reg <= 2'(count3(charged)));
+      a_credit_sum :
       assert (credit_reg == 12'(OUT_DEPTH) -
           (held[0] ? rec_beats_reg[0] : 12'd0) - (held[1] ? rec_beats_reg[1] : 12'd0) -
           (held[2] ? rec_beats_reg[2] : 12'd0));
       if (windows_reg != 0)
-        i_window_oldest : assert (window_beats_reg[0] == rec_beats_reg[oldest_held]);
+        a_window_oldest : assert (window_beats_reg[0] == rec_beats_reg[oldest_held]);
       if (windows_reg == 2)
-        i_window_newest : assert (window_beats_reg[1] == rec_beats_reg[first_charged]);
-      i_closed_one : assert (closed_reg <= 2'd1);
-      i_closed :
+        a_window_newest : assert (window_beats_reg[1] == rec_beats_reg[first_charged]);
+      a_closed_one : assert (closed_reg <= 2'd1);
+      a_closed :
       assert (closed_reg == 2'(windows_reg != 0 &&
           rec_age_reg[oldest_held] > y_last_age[oldest_held]));
       if (closed_reg != 0)
-        i_drain :
+        a_drain :
         assert (AGE_W'(drain_reg) == rec_age_reg[oldest_held] - y_last_age[oldest_held] - 1'b1);
-        else i_drain_idle : assert (drain_reg == 0);
-      if (y_started == 0) i_idle_rest : assert (idle_reg && !tail_on_reg);
+        else a_drain_idle : assert (drain_reg == 0);
+      if (y_started == 0) a_idle_rest : assert (idle_reg && !tail_on_reg);
 
       // A record leaves the ring only once nothing of it is left
       if (spec_done && rec_valid_reg[RECORDS-1]) begin
-        i_retired :
+        a_retired :
         assert (rec_age_reg[RECORDS-1] > y_last_age[RECORDS-1] +
             AGE_W'(IDLE_TAIL + CREDIT_TAIL + 2));
       end

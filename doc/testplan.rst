@@ -483,9 +483,10 @@ pipeline and only the control decides when a beat leaves.
        rests on gapless bins being the worst case and on the unit testbench,
        which measures 152
    * - slot complete to first spectrum read
-     - at most 5
-     - ``latency_theta.bmc`` for one segment, and ``latency_waits.feed``
-       (N = 32, depth 40) for slots completing at the admission interval
+     - exactly 5
+     - ``latency_waits.prove`` (full size, k-induction) for every slot of a
+       stream completing at least 512 cycles apart, ``latency_theta.bmc``
+       for one segment
    * - first spectrum read to first theta
      - 3 + 554
      - 3 proved in ``latency_theta.bmc`` with the inverse FFT as a contract;
@@ -494,10 +495,10 @@ pipeline and only the control decides when a beat leaves.
        ``latency_fft_inv.gapless`` (first beat, blocks without gaps,
        k-induction)
    * - first theta to stage-2 start
-     - at most 6
-     - ``latency_theta.bmc``, and ``latency_waits.stage2`` (N = 16, depth 60)
-       for a stream of segments, which holds while slots complete at least
-       458 cycles apart
+     - exactly 6
+     - ``latency_waits.prove`` over the same stream,
+       ``latency_waits.prove_small`` (N = 16, k-induction) and
+       ``latency_theta.bmc``
    * - stage-2 start to first y beat
      - 9
      - ``latency_theta.bmc``
@@ -510,16 +511,18 @@ pipeline and only the control decides when a beat leaves.
      - exactly 24
      - ``latency_wiener.prove`` (full size, k-induction)
    * - z beat to its m_axis beat
-     - 8 (7 at LANES 1)
-     - ``latency_out.bmc`` at LANES 1 (window 8, depth 24); the LANES 4 figure
-       is checked in simulation only
+     - at most 8 (7 at LANES 1)
+     - ``latency_out.prove4`` and ``latency_out.prove`` (full output FIFO,
+       k-induction)
 
 The terms add up to 1,362 cycles at LANES 4. The stage-2 hold per segment is
 9 + span + 61 cycles, at most 458, and a theta FIFO reservation is held at
-most 951 cycles, less than two admission intervals, so neither the stage-2
-start nor the theta FIFO room check waits when segments arrive no closer than
-the specification allows. The bound therefore rests on one unproved figure,
-the full-size pairing term, and on the bounded depths above.
+most 951 cycles, so neither the stage-2 start nor the theta FIFO room check
+waits when slots complete at least 512 cycles apart. ``latency_waits.prove``
+proves this at full size. A slot that completes sooner after the previous one
+waits for the previous read to end. We argue, without a proof, that its first
+read still follows its last bin by at most 157 cycles. The bound therefore
+rests on the full-size pairing term and on that argument.
 
 The proved terms, their harnesses and checkers:
 
@@ -555,10 +558,16 @@ The proved terms, their harnesses and checkers:
        without gaps and its first beat leaves exactly 554 cycles after the
        first input beat (full size, LANES 4, data path cut)
      - none
+   * - ``latency_waits.prove``, ``latency_waits.prove_small``
+     - the read of every slot starts exactly 5 cycles after ``spec_done`` and
+       stage 2 exactly 6 after the segment's first theta, over an unbounded
+       stream with slots at least 512 cycles apart (full size) or 16
+       (N = 16); it fails at 4 and 5
+     - none
    * - ``latency_waits.feed``, ``latency_waits.feed_slack``,
        ``latency_waits.stage2``
-     - no read wait with slots completing at the admission interval, and no
-       stage-2 wait, over a stream of segments
+     - no read wait with slots at the admission interval and no stage-2
+       wait, over five or three segments at reduced sizes
      - none
    * - ``latency_pilot.prove``
      - first w beat exactly floor(s / 4) - m / 4 + 7 + D cycles after the
@@ -568,11 +577,15 @@ The proved terms, their harnesses and checkers:
    * - ``latency_wiener.prove``
      - every w beat leaves as a z beat 24 cycles later with its marks
      - ``dv/bind/bcpr_wiener_checker.sv``
-   * - ``latency_out.bmc``
-     - every z beat is on m_axis within 7 cycles with the sink ready (it fails
-       at 6)
+   * - ``latency_out.prove``, ``latency_out.prove4``
+     - every z beat is on m_axis within 7 cycles at LANES 1 and 8 at LANES 4
+       with the sink ready (it fails at 6 and 7), full output FIFO
      - ``dv/bind/bcpr_out_latency_checker.sv``, for a window's first beat
        once the earlier windows have left
+   * - ``latency_out.bmc``, ``latency_out.bmc4``
+     - the watched sample leaves on the output beat the count gives, FIFO of
+       8 beats, depth 24
+     - none
 
 Every proved bound is tight: with one cycle less the proof fails, or a cover
 reaches the bound. Each checker was run once with a tightened bound to check

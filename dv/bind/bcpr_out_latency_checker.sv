@@ -2,7 +2,7 @@
 `timescale 1ns / 1ps
 module bcpr_out_latency_checker #(
     parameter integer LANES   = 4,
-    parameter integer OUT_LAT = 7   // z beat to m_axis beat, proved at LANES 1
+    parameter integer OUT_LAT = 7   // z beat to m_axis beat, proved at both LANES
 ) (
     input logic clk,
     input logic rst_n,

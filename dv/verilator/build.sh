@@ -6,9 +6,12 @@ cd "$(dirname "$0")/../.."
 lanes=$1
 directory=$2
 
-# The C++ compile of the full top needs about 1 GB per job, so the job count
-# stays at four whatever the machine has. The slow (set-up) code is compiled
-# without optimization because it runs once and dominates the compile time.
+# The job count stays at four whatever the machine has, to leave cores to
+# the rest of CI. The set-up code runs once, so it is compiled without
+# optimization. Functions are split at 500 statements and files at 5,000
+# because the LANES 4 top otherwise holds single functions of several
+# megabytes, and its optimized compile had built 2 of its 9 parts after 15
+# minutes.
 jobs=$(( $(nproc) < 4 ? $(nproc) : 4 ))
 mkdir -p "$directory"
 
@@ -19,6 +22,7 @@ if [ -x "$directory/tb_top" ] && [ -z "$(find rtl dv/tb dv/bind dv/verilator -ne
 fi
 exec nice -n 5 verilator --binary --timing --assert --coverage-line --coverage-user \
   -j "$jobs" -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
+  --output-split 5000 --output-split-cfuncs 500 \
   -Wno-fatal -Wno-lint -Wno-style \
   -f dv/verilator/verilator.f dv/verilator/coverage.vlt \
   --top-module tb_top "-DTB_LANES=$lanes" -Mdir "$directory" -o tb_top \

@@ -7,21 +7,43 @@ cd "$(dirname "$0")/../.."
 build=build/coverage
 selection=()
 [ $# -gt 0 ] && [ -n "$1" ] && selection=(--test "$1")
-rm -rf "$build/units" "$build/merged.dat" "$build/merged.info" "$build/annotated"
+# The Verilator builds are kept, the data of earlier runs is not
+rm -rf "$build/units" "$build/merged.dat" "$build/merged.info" "$build/annotated" \
+  "$build"/top/chain* "$build"/top4/chain*
 mkdir -p "$build"
 for tool in verilator verilator_coverage; do
   command -v "$tool" >/dev/null 2>&1 || { echo "missing tool: $tool"; exit 1; }
 done
 status=0
 
-# TOP-LEVEL LIST AT LANES 1
-# The C++ compile of the LANES 4 top under Verilator alone outlasts the time
-# this run may take, so every top-level test runs at LANES 1 here, and the
-# units whose LANES 4 logic the LANES 1 top does not contain run in their own
-# testbenches below.
+# TOP-LEVEL LIST
+# Every test of the list runs at LANES 1, and the tests listed at LANES 4 run
+# at LANES 4 as well. Each part has its own build and case directories. They
+# run side by side with the unit testbenches, because the LANES 4 build takes
+# most of the time and leaves cores idle.
+lanes4_tests=()
+while read -r name; do
+  if [ ${#selection[@]} -eq 0 ] || [[ ",$1," == *",$name,"* ]]; then
+    lanes4_tests+=("$name")
+  fi
+done < <(awk -F'|' '
+  { sub(/#.*/, "") }
+  NF >= 6 {
+    for (i = 1; i <= NF; i++) gsub(/^[ \t]+|[ \t]+$/, "", $i)
+    if ($2 == 4 && $7 == "") print $1
+  }' dv/tests/tests.txt | sort -u)
+
 python3 dv/scripts/run_tests.py --verilator --lanes 1 --build "$build/top" ${JOBS:+--jobs "$JOBS"} \
   --skip dv/verilator/coverage_skip.txt \
-  "${selection[@]}" || status=1
+  "${selection[@]}" >"$build/top.log" 2>&1 &
+lanes1_pid=$!
+lanes4_pid=
+if [ ${#lanes4_tests[@]} -gt 0 ]; then
+  python3 dv/scripts/run_tests.py --verilator --lanes 4 --build "$build/top4" ${JOBS:+--jobs "$JOBS"} \
+    --skip dv/verilator/coverage_skip.txt \
+    --test "$(IFS=,; echo "${lanes4_tests[*]}")" >"$build/top4.log" 2>&1 &
+  lanes4_pid=$!
+fi
 
 # UNIT TESTBENCHES
 # They run from a copy of the tree whose simulator front end is Verilator.
@@ -39,8 +61,17 @@ if [ ${#selection[@]} -eq 0 ]; then
   fi
 fi
 
+echo "top-level list under Verilator at LANES 1:"
+wait "$lanes1_pid" || status=1
+cat "$build/top.log"
+if [ -n "$lanes4_pid" ]; then
+  echo "tests listed at LANES 4, under Verilator at LANES 4:"
+  wait "$lanes4_pid" || status=1
+  cat "$build/top4.log"
+fi
+
 # MERGE AND JUDGE
-mapfile -t data < <(find "$build/top" "$build/units/data" -name '*.dat' 2>/dev/null | sort)
+mapfile -t data < <(find "$build/top" "$build/top4" "$build/units/data" -name '*.dat' 2>/dev/null | sort)
 if [ ${#data[@]} -eq 0 ]; then
   echo "no coverage data written"
   exit 1

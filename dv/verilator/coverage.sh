@@ -18,9 +18,12 @@ status=0
 
 # TOP-LEVEL LIST
 # Every test of the list runs at LANES 1, and the tests listed at LANES 4 run
-# at LANES 4 as well. Each part has its own build and case directories. They
-# run side by side with the unit testbenches, because the LANES 4 build takes
-# most of the time and leaves cores idle.
+# at LANES 4 as well, but for those that coverage_skip.txt names as
+# lanes4:NAME. With tests named, those entries do not apply. Each part has
+# its own build and case directories, and both run beside the unit
+# testbenches because the LANES 4 build takes most of the time and leaves
+# cores idle. The LANES 4 tests run as one simulation, since each further
+# simulation would load the tables again for about 180,000 cycles.
 lanes4_tests=()
 while read -r name; do
   if [ ${#selection[@]} -eq 0 ] || [[ ",$1," == *",$name,"* ]]; then
@@ -32,6 +35,11 @@ done < <(awk -F'|' '
     for (i = 1; i <= NF; i++) gsub(/^[ \t]+|[ \t]+$/, "", $i)
     if ($2 == 4 && $7 == "") print $1
   }' dv/tests/tests.txt | sort -u)
+lanes4_skip=dv/verilator/coverage_skip.txt
+if [ ${#selection[@]} -eq 0 ]; then
+  lanes4_skip=$build/skip_lanes4.txt
+  sed 's/^lanes4://' dv/verilator/coverage_skip.txt >"$lanes4_skip"
+fi
 
 python3 dv/scripts/run_tests.py --verilator --lanes 1 --build "$build/top" ${JOBS:+--jobs "$JOBS"} \
   --skip dv/verilator/coverage_skip.txt \
@@ -39,9 +47,8 @@ python3 dv/scripts/run_tests.py --verilator --lanes 1 --build "$build/top" ${JOB
 lanes1_pid=$!
 lanes4_pid=
 if [ ${#lanes4_tests[@]} -gt 0 ]; then
-  python3 dv/scripts/run_tests.py --verilator --lanes 4 --build "$build/top4" ${JOBS:+--jobs "$JOBS"} \
-    --skip dv/verilator/coverage_skip.txt \
-    --test "$(IFS=,; echo "${lanes4_tests[*]}")" >"$build/top4.log" 2>&1 &
+  python3 dv/scripts/run_tests.py --verilator --lanes 4 --build "$build/top4" --jobs 1 \
+    --skip "$lanes4_skip" --test "$(IFS=,; echo "${lanes4_tests[*]}")" >"$build/top4.log" 2>&1 &
   lanes4_pid=$!
 fi
 

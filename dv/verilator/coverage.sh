@@ -20,10 +20,10 @@ status=0
 # Every test of the list runs at LANES 1, and the tests listed at LANES 4 run
 # at LANES 4 as well, but for those that coverage_skip.txt names as
 # lanes4:NAME. With tests named, those entries do not apply. Each part has
-# its own build and case directories, and both run beside the unit
-# testbenches because the LANES 4 build takes most of the time and leaves
-# cores idle. The LANES 4 tests run as one simulation, since each further
-# simulation would load the tables again for about 180,000 cycles.
+# its own build and case directories. Both run beside the unit testbenches,
+# so that the whole run lasts about as long as the LANES 4 build and its
+# tests. The LANES 4 tests run as one simulation, because every further
+# simulation loads the tables again for about 180,000 cycles.
 lanes4_tests=()
 while read -r name; do
   if [ ${#selection[@]} -eq 0 ] || [[ ",$1," == *",$name,"* ]]; then

@@ -399,17 +399,25 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of ``rtl/`` under
-Verilator and reads the cover points above from the same coverage data. The
-top-level tests run on the real ``bcpr_top`` at LANES 1. The LANES 4 top
-does not build under Verilator within the CI time: its C++ compile had built
-2 of its 9 parts after 15 minutes. The unit testbenches that hold the logic
-only LANES 4 elaborates therefore run under Verilator as well: the theta
-unit at LANES 1 and 4 (the per-lane rotations) and the FFT unit at LANES 4
-(the cross-lane FFT stages). The LANES 4 branches of the other units'
-generate blocks are not measured. Verilator builds each top once and every
-test reuses it, and the tests on the macro build run in the simulator only.
+Verilator and reads the cover points above from the same coverage data.
+Every test of the top-level list runs on the real ``bcpr_top`` at LANES 1.
+Fourteen of the tests listed at LANES 4 run at LANES 4 as well, in one
+simulation, and ``dv/verilator/coverage_skip.txt`` names the others with
+their reason. We ran the whole LANES 4 list once under coverage. It took 37
+CPU minutes against 9 for the fourteen, and the merged lines, branches and
+cover points were the same. The theta unit testbench at LANES 1 and 4 and
+the FFT unit testbench at LANES 4 run under Verilator too. Verilator builds
+each top once and every test reuses it, and the tests on the macro build run
+in the simulator only.
 
-A line counts as covered when any instance reached it. The branches are both
+Verilator splits its output into functions of at most 500 statements and
+files of at most 5,000. Without this the LANES 4 top holds single functions
+of several megabytes, and its compile had built 2 of its 9 parts after 15
+minutes. Split, the LANES 4 build takes 215 s on four jobs. We do not use
+hierarchical Verilation, because Verilator 5.052 wrote counts near 10^10 for
+the coverage points inside a hierarchical block.
+
+A line counts as covered when any instance of either build reached it. The branches are both
 arms of every ``if`` and every ``case`` item. The target is 90 percent of
 lines and of branches, and every cover point of the table above hit at least
 once. The target fails ``make coverage`` when it is missed, and so does

@@ -7,8 +7,8 @@
 module bcpr_fd_mimo_latency_formal #(
     // last bin to the issue of the segment's last pair, at most
     parameter integer ISSUE_LAT = `BCPR_NFFT / 16 + 9,
-    parameter integer DONE_LAT  = 15,                             // last pair issued to spec_done
-    parameter integer SLOT_LAT  = ISSUE_LAT + DONE_LAT            // last bin to spec_done, at most
+    parameter integer DONE_LAT  = 15,                   // last pair issued to spec_done
+    parameter integer SLOT_LAT  = ISSUE_LAT + DONE_LAT  // last bin to spec_done, at most
 ) (
     input logic clk,
     input logic rst_n,
@@ -179,7 +179,7 @@ module bcpr_fd_mimo_latency_formal #(
   // queue item, issued in two cycles, or one for a beat that is its own
   // partner.
   localparam integer ITEMS = BEATS / 2 + 1;
-  localparam integer NUM_W = 16;
+  localparam integer NUM_W = BEAT_W + 3;  // wide enough for every sum below
   localparam integer FIFO_DEPTH = 72;
   localparam integer FIFO_ROWS = FIFO_DEPTH / 2;
   localparam integer HEAD_SLOTS = 6;
@@ -264,6 +264,10 @@ module bcpr_fd_mimo_latency_formal #(
 
   // GHOST PIPELINE
   // Beat numbers follow the pairing pipeline past the stages that drop them.
+  // finish_reg is a reference queue that takes each pushed item two cycles
+  // after its push and issues without gaps. The unit is never later than it
+  // (a_queue_finish), and the pairing order bounds its backlog
+  // (a_push_potential), so the issue bound holds for any gaps in the bins.
   logic [BEAT_W-1:0] hold_beat_reg;
   logic [BEAT_W-1:0] match_beat_reg;
   logic [BEAT_W-1:0] push_beat_reg;
@@ -273,14 +277,14 @@ module bcpr_fd_mimo_latency_formal #(
   logic [ NUM_W-1:0] head_item_reg;  // queue head, item of its segment
   logic              head_seg_reg;
   logic              popped_last_reg;
-  logic [ NUM_W-1:0] finish_reg;  // cycles left to issue all pushed items, reference queue
+  logic [ NUM_W-1:0] finish_reg;  // cycles to issue every pushed item
 
   wire               in_valid = dut.u_pair.in_valid_reg;
   wire               key_valid = dut.u_pair.key_valid_reg;
   wire               hold_valid = dut.u_pair.hold_valid_reg;
   wire               queue_pop = dut.u_pair.queue_pop;
   wire               ghost_push = push_any_reg && is_second(push_beat_reg);
-  wire [ NUM_W-1:0]  push_work = beat_work(push_beat_reg);
+  wire  [ NUM_W-1:0] push_work = beat_work(push_beat_reg);
 
   always @(posedge clk) begin
     hold_beat_reg  <= dut.u_pair.key_beat_reg;
@@ -325,18 +329,18 @@ module bcpr_fd_mimo_latency_formal #(
   end
 
   // QUEUE STATE
-  wire [      2:0] head_count = dut.u_pair.u_queue.head_count_reg;
-  wire [      1:0] arrive_count = dut.u_pair.u_queue.arrive_count_reg;
-  wire             arrive_odd = dut.u_pair.u_queue.arrive_odd_reg;
-  wire             fetch_odd = dut.u_pair.u_queue.fetch_odd_reg;
-  wire             write_odd = dut.u_pair.u_queue.write_odd_reg;
-  wire [      6:0] unfetched = dut.u_pair.u_queue.unfetched_reg;
-  wire [      6:0] queue_count = dut.u_pair.u_queue.count_reg;
-  wire [      5:0] fetch_row = dut.u_pair.u_queue.fetch_row_reg;
-  wire [      5:0] write_row = dut.u_pair.u_queue.write_row_reg;
-  wire [      2:0] head_rd = dut.u_pair.u_queue.head_rd_reg;
-  wire [      2:0] head_wr = dut.u_pair.u_queue.head_wr_reg;
-  wire             phase = dut.u_pair.phase_reg;
+  wire [2:0] head_count = dut.u_pair.u_queue.head_count_reg;
+  wire [1:0] arrive_count = dut.u_pair.u_queue.arrive_count_reg;
+  wire arrive_odd = dut.u_pair.u_queue.arrive_odd_reg;
+  wire fetch_odd = dut.u_pair.u_queue.fetch_odd_reg;
+  wire write_odd = dut.u_pair.u_queue.write_odd_reg;
+  wire [6:0] unfetched = dut.u_pair.u_queue.unfetched_reg;
+  wire [6:0] queue_count = dut.u_pair.u_queue.count_reg;
+  wire [5:0] fetch_row = dut.u_pair.u_queue.fetch_row_reg;
+  wire [5:0] write_row = dut.u_pair.u_queue.write_row_reg;
+  wire [2:0] head_rd = dut.u_pair.u_queue.head_rd_reg;
+  wire [2:0] head_wr = dut.u_pair.u_queue.head_wr_reg;
+  wire phase = dut.u_pair.phase_reg;
 
   wire [NUM_W-1:0] fetch_entry = {NUM_W'(fetch_row), fetch_odd};
   wire [NUM_W-1:0] write_entry = {NUM_W'(write_row), write_odd};
@@ -345,38 +349,56 @@ module bcpr_fd_mimo_latency_formal #(
   wire [NUM_W-1:0] waiting_entry = NUM_W'(head_count) + NUM_W'(arrive_count);
 
   // Items in the pairing stages, by their beats
+  wire in_item = in_valid && is_second(dut.u_pair.in_beat_reg);
+  wire key_item = key_valid && is_second(dut.u_pair.key_beat_reg);
+  wire hold_item = hold_valid && is_second(hold_beat_reg);
+  wire match_item = match_any_reg && is_second(match_beat_reg);
   wire [NUM_W-1:0] pipe_beats = NUM_W'(in_valid) + NUM_W'(key_valid) + NUM_W'(hold_valid) +
       NUM_W'(match_any_reg) + NUM_W'(push_any_reg);
-  wire [NUM_W-1:0] pipe_items = NUM_W'(in_valid && is_second(dut.u_pair.in_beat_reg)) +
-      NUM_W'(key_valid && is_second(dut.u_pair.key_beat_reg)) +
-      NUM_W'(hold_valid && is_second(hold_beat_reg)) +
-      NUM_W'(match_any_reg && is_second(match_beat_reg)) + NUM_W'(ghost_push);
+  wire [NUM_W-1:0] pipe_items = NUM_W'(in_item) + NUM_W'(key_item) + NUM_W'(hold_item) +
+      NUM_W'(match_item) + NUM_W'(ghost_push);
 
   // Items between the queue head and the last bin, over two segments
-  wire [NUM_W-1:0] tail_position = (dut.u_pair.in_seg_reg ? ITEMS_N : {NUM_W{1'b0}}) +
-      items_before(NUM_W'(beat_reg));
+  wire [NUM_W-1:0] bin_items = items_before(NUM_W'(beat_reg));
+  wire [NUM_W-1:0] tail_position = (dut.u_pair.in_seg_reg ? ITEMS_N : {NUM_W{1'b0}}) + bin_items;
   wire [NUM_W-1:0] head_position = (head_seg_reg ? ITEMS_N : {NUM_W{1'b0}}) + head_item_reg;
   wire [NUM_W-1:0] items_in_flight = (tail_position >= head_position) ?
       tail_position - head_position : tail_position + NUM_W'(2 * ITEMS) - head_position;
 
   // Issue cycles left in the queue, and the wait before an empty head fills
-  wire [NUM_W-1:0] queue_work = run_work(head_item_reg + NUM_W'(queue_count)) -
-      item_work(head_item_reg) - NUM_W'(phase);
+  wire [NUM_W-1:0] queue_end = head_item_reg + NUM_W'(queue_count);
+  wire [NUM_W-1:0] head_done = item_work(head_item_reg) + NUM_W'(phase);
+  wire [NUM_W-1:0] queue_work = run_work(queue_end) - head_done;
   // A head entry that leaves this cycle while its successor still waits for
   // a row read leaves the head empty for one cycle.
-  wire             head_leaving = phase || head_item_reg < NUM_W'(2);
-  wire             next_in_row = fetch_odd ? unfetched != 7'd0 : unfetched >= 7'd2;
-  wire             head_gap = head_count == 3'd1 && arrive_count == 2'd0 && next_in_row &&
-      head_leaving;
+  wire head_leaving = phase || head_item_reg < NUM_W'(2);
+  wire next_in_row = fetch_odd ? unfetched != 7'd0 : unfetched >= 7'd2;
+  wire head_gap = head_count == 3'd1 && arrive_count == 2'd0 && next_in_row && head_leaving;
   wire [NUM_W-1:0] head_wait = (queue_count == 7'd0) ? NUM_W'(0) :
       (head_count != 3'd0) ? NUM_W'(head_gap) :
       (arrive_count != 2'd0 || !fetch_odd) ? NUM_W'(1) : NUM_W'(2);
-  wire [NUM_W-1:0] segment_work = BEATS_N - item_work(head_item_reg) - NUM_W'(phase);
+  wire [NUM_W-1:0] segment_work = BEATS_N - head_done;
   wire [NUM_W-1:0] segment_wait = (head_item_reg == ITEMS_N - 1 && head_count != 3'd0) ?
       NUM_W'(0) : head_wait;
 
-  wire [NUM_W-1:0] push_potential = finish_reg + BEATS_N -
-      beats_work(NUM_W'(pushed_beats_reg)) + NUM_W'(pushed_beats_reg);
+  wire [NUM_W-1:0] pushed_work = beats_work(NUM_W'(pushed_beats_reg));
+  wire [NUM_W-1:0] push_potential = finish_reg + BEATS_N - pushed_work + NUM_W'(pushed_beats_reg);
+
+  // Flags of the pushed item and of a row arriving from the queue RAM
+  wire [1:0] push_flags = {
+    dut.u_pair.push_item_reg[ITEM_LAST], dut.u_pair.push_item_reg[ITEM_SELF]
+  };
+  wire [1:0] push_expect = {push_beat_reg == LAST_BEAT, is_self(push_beat_reg)};
+  wire [1:0] arrive_low_flags = {
+    dut.u_pair.u_queue.u_ram.g_flop.rdata_reg[ITEM_LAST],
+    dut.u_pair.u_queue.u_ram.g_flop.rdata_reg[ITEM_SELF]
+  };
+  wire [1:0] arrive_high_flags = {
+    dut.u_pair.u_queue.u_ram.g_flop.rdata_reg[ITEM_W+ITEM_LAST],
+    dut.u_pair.u_queue.u_ram.g_flop.rdata_reg[ITEM_W+ITEM_SELF]
+  };
+  wire [1:0] arrive_low_expect = item_flags(head_item_reg + NUM_W'(head_count));
+  wire [1:0] arrive_high_expect = item_flags(head_item_reg + waiting_entry - 1'b1);
 
   // INVARIANTS
   always @(posedge clk) begin
@@ -403,8 +425,8 @@ module bcpr_fd_mimo_latency_formal #(
         a_match_beat :
         assert (match_beat_reg == beat_reg - 1'b1 - in_valid - key_valid - hold_valid);
       end
-      a_match_valid : assert (dut.u_pair.match_valid_reg == (match_any_reg &&
-                                                              is_second(match_beat_reg)));
+      a_match_valid :
+      assert (dut.u_pair.match_valid_reg == (match_any_reg && is_second(match_beat_reg)));
       if (dut.u_pair.match_valid_reg) begin
         a_match_self : assert (dut.u_pair.match_self_reg == is_self(match_beat_reg));
         a_match_last : assert (dut.u_pair.match_last_reg == (match_beat_reg == LAST_BEAT));
@@ -412,13 +434,10 @@ module bcpr_fd_mimo_latency_formal #(
       if (push_any_reg) begin
         a_push_beat : assert (push_beat_reg == pushed_beats_reg);
       end
-      a_pushed_beats :
-      assert (pushed_beats_reg == beat_reg - BEAT_W'(pipe_beats));
+      a_pushed_beats : assert (pushed_beats_reg == beat_reg - BEAT_W'(pipe_beats));
       a_push_valid : assert (dut.u_pair.push_reg == ghost_push);
       if (ghost_push) begin
-        a_push_flags :
-        assert ({dut.u_pair.push_item_reg[ITEM_LAST], dut.u_pair.push_item_reg[ITEM_SELF]} ==
-                {push_beat_reg == LAST_BEAT, is_self(push_beat_reg)});
+        a_push_flags : assert (push_flags == push_expect);
       end
 
       // queue bookkeeping
@@ -463,16 +482,10 @@ module bcpr_fd_mimo_latency_formal #(
 
       // queue contents
       if (arrive_count == 2'd2) begin
-        a_arrive_low :
-        assert ({dut.u_pair.u_queue.u_ram.g_flop.rdata_reg[ITEM_LAST],
-                 dut.u_pair.u_queue.u_ram.g_flop.rdata_reg[ITEM_SELF]} ==
-                item_flags(head_item_reg + NUM_W'(head_count)));
+        a_arrive_low : assert (arrive_low_flags == arrive_low_expect);
       end
       if (arrive_count != 2'd0) begin
-        a_arrive_high :
-        assert ({dut.u_pair.u_queue.u_ram.g_flop.rdata_reg[ITEM_W+ITEM_LAST],
-                 dut.u_pair.u_queue.u_ram.g_flop.rdata_reg[ITEM_W+ITEM_SELF]} ==
-                item_flags(head_item_reg + waiting_entry - 1'b1));
+        a_arrive_high : assert (arrive_high_flags == arrive_high_expect);
       end
       if (phase) begin
         a_phase_head : assert (head_count != 3'd0 && head_item_reg >= NUM_W'(2));
@@ -497,7 +510,7 @@ module bcpr_fd_mimo_latency_formal #(
           AGE_W'(3): a_last_hold : assert (hold_valid && hold_beat_reg == LAST_BEAT);
           AGE_W'(4): a_last_match : assert (match_any_reg && match_beat_reg == LAST_BEAT);
           AGE_W'(5): a_last_push : assert (push_any_reg && push_beat_reg == LAST_BEAT);
-          default: ;
+          default:   ;
         endcase
         a_issue_started : assert (issue_age_reg != {AGE_W{1'b0}});
         if (issue_age_reg >= PUSH_AGE && !issue_last) begin
@@ -510,7 +523,8 @@ module bcpr_fd_mimo_latency_formal #(
       // slot complete
       a_done_pending : assert (dut.done_pending_reg == issue_history_reg[DUT_STAGES]);
       a_done_latency : assert (spec_done == issue_history_reg[DONE_LAT-1]);
-      a_history_single : assert ((issue_history_reg & (issue_history_reg - 1'b1)) == {DONE_LAT{1'b0}});
+      a_history_single :
+      assert ((issue_history_reg & (issue_history_reg - 1'b1)) == {DONE_LAT{1'b0}});
       if (issue_owed_reg) begin
         a_slot_issue : assert (slot_owed_reg && slot_age_reg == issue_age_reg);
         a_issue_history : assert (issue_history_reg == {DONE_LAT{1'b0}});
@@ -533,12 +547,14 @@ module bcpr_fd_mimo_latency_formal #(
     for (slot = 0; slot < HEAD_SLOTS; slot = slot + 1) begin : g_head
       wire [NUM_W-1:0] offset = (NUM_W'(slot) >= NUM_W'(head_rd)) ? NUM_W'(slot) - head_rd :
           NUM_W'(slot + HEAD_SLOTS) - head_rd;
+      wire [1:0] flags = {
+        dut.u_pair.u_queue.head_data_reg[slot][ITEM_LAST],
+        dut.u_pair.u_queue.head_data_reg[slot][ITEM_SELF]
+      };
+      wire [1:0] expect_flags = item_flags(head_item_reg + offset);
       always @(posedge clk) begin
         if (past_valid_reg && rst_n && offset < NUM_W'(head_count)) begin
-          a_head_flags :
-          assert ({dut.u_pair.u_queue.head_data_reg[slot][ITEM_LAST],
-                   dut.u_pair.u_queue.head_data_reg[slot][ITEM_SELF]} ==
-                  item_flags(head_item_reg + offset));
+          a_head_flags : assert (flags == expect_flags);
         end
       end
     end
@@ -551,9 +567,10 @@ module bcpr_fd_mimo_latency_formal #(
           {dut.u_pair.u_queue.half_reg[ITEM_LAST], dut.u_pair.u_queue.half_reg[ITEM_SELF]} :
           {dut.u_pair.u_queue.u_ram.g_flop.mem_reg[entry/2][(entry%2)*ITEM_W+ITEM_LAST],
            dut.u_pair.u_queue.u_ram.g_flop.mem_reg[entry/2][(entry%2)*ITEM_W+ITEM_SELF]};
+      wire [1:0] expect_flags = item_flags(head_item_reg + waiting_entry + offset);
       always @(posedge clk) begin
         if (past_valid_reg && rst_n && offset < NUM_W'(unfetched)) begin
-          a_entry_flags : assert (flags == item_flags(head_item_reg + waiting_entry + offset));
+          a_entry_flags : assert (flags == expect_flags);
         end
       end
     end

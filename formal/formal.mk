@@ -13,6 +13,7 @@ FORMAL_JOBS := \
   latency_seg_buf.bmc latency_seg_buf.cover \
   latency_theta.bmc latency_theta.cover \
   latency_fd_mimo.issue latency_fd_mimo.done latency_fd_mimo.cover \
+  latency_fd_mimo.slot latency_fd_mimo.slot_cover \
   latency_pilot.prove latency_pilot.cover \
   latency_wiener.prove latency_wiener.cover \
   latency_waits.feed_slack latency_waits.stage2 latency_waits.cover \

@@ -1,22 +1,30 @@
-# Pairing and MIMO latency at LANES 4 with the FFT length cut to 32 (8 beats
-# a segment) and the arithmetic blocks left out (their outputs are free).
-# issue: the last pair of a segment is issued within 11 cycles of its last
-# bin, for any gaps in the bin stream, bounded to depth 30 (two segments
-# with up to three cycles of gaps, and their issue). The cover reaches 11.
-# done: spec_done follows that issue exactly 15 cycles later, proved by
-# k-induction. So the term is at most 26 cycles here.
-# The issue term is the pair pipeline plus the wait in the pair queue, whose
-# backlog at the last bin depends on the pairing order of N / LANES beats.
-# Gaps in the bins delay a pair by no more than they delay the last bin, and
-# every segment takes exactly N / LANES issue cycles while its last bin comes
-# at least that long after the previous one, so a backlog left by the
-# previous segment adds no more than that segment's own term. Gapless bins
-# therefore give the largest term, 137 + 15 = 152 cycles at full size, the
-# figure of the design notes, which the unit shows with gapless bins.
+# Pairing and MIMO latency at LANES 4 with the arithmetic blocks left out
+# (their outputs are free), for any gaps in the bin stream.
+#
+# slot: every segment's spec_done comes at most N / 16 + 24 cycles after its
+# last bin, proved by k-induction (depth 4) at N = 256, where the bound is 40.
+# The harness states its own inductive invariants: the beat and pair flags
+# of every pairing stage, the control state and the item flags of every
+# entry of the pair queue, and a reference queue that takes each pushed item
+# two cycles after its push. The unit issues no later than that reference,
+# and the pairing order bounds the reference's backlog, which gives the
+# bound. slot_cover reaches it with gapless bins.
+# slot_full and slot_full_cover are the same at full size, where the bound is
+# 152. slot_full takes about 20 minutes and slot_full_cover about as long,
+# so they are not in the formal job list.
+#
+# issue, done and cover cut the FFT length to 32 (8 beats a segment). issue
+# bounds the last pair of a segment within 11 cycles of its last bin, to
+# depth 30, done proves spec_done exactly 15 cycles after that issue, and the
+# cover reaches 11.
 [tasks]
 issue
 done
 cover
+slot
+slot_cover
+slot_full
+slot_full_cover
 
 [options]
 issue: mode bmc
@@ -25,16 +33,33 @@ done: mode prove
 done: depth 18
 cover: mode cover
 cover: depth 40
+slot: mode prove
+slot: depth 4
+slot_cover: mode cover
+slot_cover: depth 110
+slot_full: mode prove
+slot_full: depth 4
+slot_full_cover: mode cover
+slot_full_cover: depth 670
+slot_full_cover: skip 640
 
 [engines]
 issue: abc bmc3
 done: smtbmc yices
 cover: smtbmc yices
+slot: smtbmc bitwuzla
+slot_cover: smtbmc bitwuzla
+slot_full: smtbmc bitwuzla
+slot_full_cover: smtbmc bitwuzla
 
 [script]
 issue: read_slang --single-unit -D FORMAL -D CHECK_ISSUE -D SMALL_LOG2_NFFT=5 --blackboxed-module bcpr_fd_ctable --blackboxed-module bcpr_fd_unpack --blackboxed-module bcpr_fd_mac --blackboxed-module bcpr_fd_shift --blackboxed-module bcpr_fd_repack --blackboxed-module bcpr_fd_spec -I . bcpr_defines_small.vh bcpr_ram_sp.v bcpr_fifo_pr.v bcpr_fd_csa.v bcpr_fd_round.v bcpr_twiddle_rom.v bcpr_fd_ctable.v bcpr_fd_mac.v bcpr_fd_shift.v bcpr_fd_repack.v bcpr_fd_unpack.v bcpr_fd_spec.v bcpr_fd_pair.v bcpr_fd_mimo.v bcpr_fd_mimo_latency_formal.sv --top bcpr_fd_mimo_latency_formal
 done: read_slang --single-unit -D FORMAL -D CHECK_DONE -D SMALL_LOG2_NFFT=5 --blackboxed-module bcpr_fd_ctable --blackboxed-module bcpr_fd_unpack --blackboxed-module bcpr_fd_mac --blackboxed-module bcpr_fd_shift --blackboxed-module bcpr_fd_repack --blackboxed-module bcpr_fd_spec -I . bcpr_defines_small.vh bcpr_ram_sp.v bcpr_fifo_pr.v bcpr_fd_csa.v bcpr_fd_round.v bcpr_twiddle_rom.v bcpr_fd_ctable.v bcpr_fd_mac.v bcpr_fd_shift.v bcpr_fd_repack.v bcpr_fd_unpack.v bcpr_fd_spec.v bcpr_fd_pair.v bcpr_fd_mimo.v bcpr_fd_mimo_latency_formal.sv --top bcpr_fd_mimo_latency_formal
 cover: read_slang --single-unit -D FORMAL -D SMALL_LOG2_NFFT=5 --blackboxed-module bcpr_fd_ctable --blackboxed-module bcpr_fd_unpack --blackboxed-module bcpr_fd_mac --blackboxed-module bcpr_fd_shift --blackboxed-module bcpr_fd_repack --blackboxed-module bcpr_fd_spec -I . bcpr_defines_small.vh bcpr_ram_sp.v bcpr_fifo_pr.v bcpr_fd_csa.v bcpr_fd_round.v bcpr_twiddle_rom.v bcpr_fd_ctable.v bcpr_fd_mac.v bcpr_fd_shift.v bcpr_fd_repack.v bcpr_fd_unpack.v bcpr_fd_spec.v bcpr_fd_pair.v bcpr_fd_mimo.v bcpr_fd_mimo_latency_formal.sv --top bcpr_fd_mimo_latency_formal
+slot: read_slang --single-unit -D FORMAL -D CHECK_SLOT -D SMALL_LOG2_NFFT=8 --blackboxed-module bcpr_fd_ctable --blackboxed-module bcpr_fd_unpack --blackboxed-module bcpr_fd_mac --blackboxed-module bcpr_fd_shift --blackboxed-module bcpr_fd_repack --blackboxed-module bcpr_fd_spec -I . bcpr_defines_small.vh bcpr_ram_sp.v bcpr_fifo_pr.v bcpr_fd_csa.v bcpr_fd_round.v bcpr_twiddle_rom.v bcpr_fd_ctable.v bcpr_fd_mac.v bcpr_fd_shift.v bcpr_fd_repack.v bcpr_fd_unpack.v bcpr_fd_spec.v bcpr_fd_pair.v bcpr_fd_mimo.v bcpr_fd_mimo_latency_formal.sv --top bcpr_fd_mimo_latency_formal
+slot_cover: read_slang --single-unit -D FORMAL -D SLOT_MODEL -D GAPLESS -D SMALL_LOG2_NFFT=8 --blackboxed-module bcpr_fd_ctable --blackboxed-module bcpr_fd_unpack --blackboxed-module bcpr_fd_mac --blackboxed-module bcpr_fd_shift --blackboxed-module bcpr_fd_repack --blackboxed-module bcpr_fd_spec -I . bcpr_defines_small.vh bcpr_ram_sp.v bcpr_fifo_pr.v bcpr_fd_csa.v bcpr_fd_round.v bcpr_twiddle_rom.v bcpr_fd_ctable.v bcpr_fd_mac.v bcpr_fd_shift.v bcpr_fd_repack.v bcpr_fd_unpack.v bcpr_fd_spec.v bcpr_fd_pair.v bcpr_fd_mimo.v bcpr_fd_mimo_latency_formal.sv --top bcpr_fd_mimo_latency_formal
+slot_full: read_slang --single-unit -D FORMAL -D CHECK_SLOT --blackboxed-module bcpr_fd_ctable --blackboxed-module bcpr_fd_unpack --blackboxed-module bcpr_fd_mac --blackboxed-module bcpr_fd_shift --blackboxed-module bcpr_fd_repack --blackboxed-module bcpr_fd_spec -I . bcpr_ram_sp.v bcpr_fifo_pr.v bcpr_fd_csa.v bcpr_fd_round.v bcpr_twiddle_rom.v bcpr_fd_ctable.v bcpr_fd_mac.v bcpr_fd_shift.v bcpr_fd_repack.v bcpr_fd_unpack.v bcpr_fd_spec.v bcpr_fd_pair.v bcpr_fd_mimo.v bcpr_fd_mimo_latency_formal.sv --top bcpr_fd_mimo_latency_formal
+slot_full_cover: read_slang --single-unit -D FORMAL -D SLOT_MODEL -D GAPLESS --blackboxed-module bcpr_fd_ctable --blackboxed-module bcpr_fd_unpack --blackboxed-module bcpr_fd_mac --blackboxed-module bcpr_fd_shift --blackboxed-module bcpr_fd_repack --blackboxed-module bcpr_fd_spec -I . bcpr_ram_sp.v bcpr_fifo_pr.v bcpr_fd_csa.v bcpr_fd_round.v bcpr_twiddle_rom.v bcpr_fd_ctable.v bcpr_fd_mac.v bcpr_fd_shift.v bcpr_fd_repack.v bcpr_fd_unpack.v bcpr_fd_spec.v bcpr_fd_pair.v bcpr_fd_mimo.v bcpr_fd_mimo_latency_formal.sv --top bcpr_fd_mimo_latency_formal
 prep -flatten -top bcpr_fd_mimo_latency_formal
 delete t:*bcpr_fd_ctable* t:*bcpr_fd_unpack* t:*bcpr_fd_mac* t:*bcpr_fd_shift* t:*bcpr_fd_repack* t:*bcpr_fd_spec*
 setundef -undriven -anyseq
@@ -44,7 +69,9 @@ opt_clean
 memory_map
 opt_clean
 setundef -undriven -anyseq
-techmap
+issue: techmap
+done: techmap
+cover: techmap
 opt -fast
 setundef -anyseq
 opt_clean

@@ -189,7 +189,7 @@ module bcpr_fd_mimo_latency_formal #(
   localparam integer ITEM_W = ITEM_SELF + 3;
   localparam integer CTL_LAST = 2 * 10 + 11 + 2;
   localparam integer DUT_STAGES = 13;
-  localparam [NUM_W-1:0] DELAY = NUM_W'(2);  // push to the head of an empty queue, at most
+  localparam [NUM_W-1:0] DELAY = NUM_W'(2);  // reference queue, push to first issue
   localparam [NUM_W-1:0] PUSH_BOUND = NUM_W'(2 + 5 * BEATS / 4);
   localparam [NUM_W-1:0] ITEMS_N = NUM_W'(ITEMS);
   localparam [NUM_W-1:0] BEATS_N = NUM_W'(BEATS);
@@ -453,7 +453,7 @@ module bcpr_fd_mimo_latency_formal #(
       a_entries :
       assert (write_entry == ((fetch_end >= FIFO_DEPTH) ? fetch_end - FIFO_DEPTH : fetch_end));
 
-      // queue control states
+      // queue control states, closed under any push and pop
       a_head_reserved : assert (waiting_entry <= NUM_W'(HEAD_SLOTS) && arrive_count != 2'd3);
       if (arrive_count != 2'd0) begin
         a_arrive_row : assert (!fetch_odd && arrive_odd == (arrive_count == 2'd1));

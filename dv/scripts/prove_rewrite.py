@@ -1,0 +1,405 @@
+#!/usr/bin/env python3
+"""Run by hand, not in CI: prove a module unchanged between two commits.
+
+Both versions are read with their whole RTL file list, flattened with the
+given parameters, and every flip-flop is cut into an input for its output
+and an output for its next value. The registers of the old version are
+matched to those of the new one by name, where one part of a name may have
+gained the suffix _reg. The combinational miter of the two cut designs is
+then proved by the solver, so equal next values and outputs from equal
+register values and inputs show the two sequential designs equal from any
+common start, reset included. A register left without a partner fails.
+
+Example, the W8 inverse stage of the LANES 4 build:
+
+   python3 dv/scripts/prove_rewrite.py b789c29 bcpr_fft_dit_w8 \
+       LANES=4 STAGE=10 TRANSFORMS=2 --new 7cc7565
+"""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+STATE_TYPES = re.compile(
+    r"^\$(_DFF|_SDFF|_ALDFF|_DLATCH|_SR|dffe|adff|adffe|sdff|sdffe|sdffce|dffsr|dffsre|"
+    r"aldff|aldffe|ff|dlatch|adlatch|dlatchsr|sr|mem|mem_v2|memrd|memrd_v2|memwr|"
+    r"memwr_v2|meminit|meminit_v2|anyinit|anyconst|anyseq|allconst|allseq)$")
+IDENTIFIER = re.compile(r"[A-Za-z_][A-Za-z0-9_]*")
+
+
+def run(command, log, cwd):
+    with open(log, "w") as handle:
+        result = subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT)
+    return result.returncode
+
+
+# SOURCE TREES
+def extract(commit, target):
+    os.makedirs(target)
+    archive = subprocess.run(["git", "archive", commit, "rtl"], check=True,
+                             capture_output=True).stdout
+    subprocess.run(["tar", "-x", "-C", target], input=archive, check=True)
+
+
+def plant(root, fault):
+    path, old, new = fault
+    full = os.path.join(root, path)
+    with open(full) as handle:
+        text = handle.read()
+    if text.count(old) != 1:
+        sys.exit("fault text occurs %d times in %s, not once" % (text.count(old), path))
+    with open(full, "w") as handle:
+        handle.write(text.replace(old, new))
+
+
+def read_script(root, module, params, defines, netlist):
+    with open(os.path.join(root, "rtl", "bcpr.f")) as handle:
+        files = [os.path.join(root, line.strip()) for line in handle
+                 if line.strip() and not line.startswith("+")]
+    options = ["--single-unit", "-I", os.path.join(root, "rtl")]
+    options += ["-D" + define for define in defines]
+    options += files + ["--top", module]
+    for param in params:
+        options += ["-G", param]
+    return "\n".join([
+        "read_slang " + " ".join(options),
+        "hierarchy -top " + module,
+        "proc",
+        "flatten",
+        "memory -nomap",
+        "memory_map",
+        "opt_clean",
+        "async2sync",
+        "dffunmap",
+        "opt_clean",
+        "tee -o %s.stat stat" % netlist,
+        "write_rtlil %s.il" % netlist,
+    ]) + "\n"
+
+
+# SIGNAL SPECIFICATIONS
+def sig_bits(text, widths):
+    """Bits of an RTLIL signal, least significant first."""
+    tokens = text.replace("{", " { ").replace("}", " } ").split()
+    chunks = []
+    index = 0
+    while index < len(tokens):
+        token = tokens[index]
+        index += 1
+        if token in ("{", "}"):
+            continue
+        if token[0] in "\\$":
+            select = None
+            if index < len(tokens) and tokens[index].startswith("["):
+                select = tokens[index][1:-1]
+                index += 1
+            if select is None:
+                bits = ["%s [%d]" % (token, bit) for bit in range(widths[token])]
+            elif ":" in select:
+                high, low = (int(value) for value in select.split(":"))
+                bits = ["%s [%d]" % (token, bit) for bit in range(low, high + 1)]
+            else:
+                bits = ["%s [%s]" % (token, select)]
+            chunks.append(bits)
+        else:
+            size, value = token.split("'", 1)
+            chunks.append(["1'" + value[len(value) - 1 - bit] for bit in range(int(size))])
+    bits = []
+    for chunk in reversed(chunks):
+        bits += chunk
+    return bits
+
+
+# REGISTER CUT
+def parse_module(path):
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    modules = [number for number, line in enumerate(lines) if line.startswith("module ")]
+    if len(modules) != 1:
+        sys.exit("%s holds %d modules after flattening" % (path, len(modules)))
+    widths = {}
+    ports = 0
+    for line in lines:
+        words = line.split()
+        if line.startswith("  wire "):
+            widths[words[-1]] = int(words[words.index("width") + 1]) if "width" in words else 1
+            for key in ("input", "output", "inout"):
+                if key in words:
+                    ports = max(ports, int(words[words.index(key) + 1]))
+    return lines, widths, ports
+
+
+def find_registers(lines, widths, path):
+    """Each flip-flop as (first line, last line, parts), a part being key, q and d."""
+    registers = []
+    number = 0
+    while number < len(lines):
+        line = lines[number]
+        if not line.startswith("  cell "):
+            number += 1
+            continue
+        kind = line.split()[1]
+        end = lines.index("  end", number)
+        if not kind.startswith("$"):
+            sys.exit("%s: instance of %s left after flattening" % (path, kind))
+        if STATE_TYPES.match(kind):
+            sys.exit("%s: state cell %s left after the register mapping" % (path, kind))
+        if kind == "$dff":
+            body = {}
+            for text in lines[number + 1:end]:
+                words = text.split(None, 2)
+                if words[0] in ("connect", "parameter"):
+                    body[words[1]] = words[2]
+            if body["\\CLK"] != "\\clk" or body["\\CLK_POLARITY"] not in ("1", "1'1"):
+                sys.exit("%s: register clocked by %s" % (path, body["\\CLK"]))
+            q_text = body["\\Q"]
+            width = int(body["\\WIDTH"])
+            if q_text.split()[0] == q_text and widths.get(q_text) == width:
+                parts = [(q_text[1:], q_text, body["\\D"], width)]
+            else:
+                q_bits = sig_bits(q_text, widths)
+                d_bits = sig_bits(body["\\D"], widths)
+                parts = []
+                for q_bit, d_bit in zip(q_bits, d_bits):
+                    name, bit = q_bit.split()
+                    parts.append(("%s:%s" % (name[1:], bit[1:-1]), q_bit, d_bit, 1))
+            registers.append((number, end, parts))
+        number = end + 1
+    return registers
+
+
+def renamed(key):
+    """Keys of the new version that an old key may have become."""
+    name, colon, bit = key.partition(":")
+    results = []
+    for match in IDENTIFIER.finditer(name):
+        if not match.group().endswith("_reg"):
+            results.append(name[:match.end()] + "_reg" + name[match.end():] + colon + bit)
+    return results
+
+
+def match_registers(old_parts, new_parts):
+    new_left = dict(new_parts)
+    pairs = {}
+    by_rule = 0
+    for key, width in old_parts.items():
+        if key in new_left:
+            target = key
+        else:
+            found = [name for name in renamed(key) if name in new_left]
+            if len(found) != 1:
+                continue
+            target = found[0]
+            by_rule += 1
+        if new_left.pop(target) != width:
+            sys.exit("register %s changed width" % key)
+        pairs[target] = key
+    old_left = sorted(set(old_parts) - set(pairs.values()))
+    return pairs, old_left, sorted(new_left), by_rule
+
+
+def write_cut(lines, registers, ports, numbers, module, path):
+    """The module with every register cut into ports q_N and d_N, N its number."""
+    drop = set()
+    extra = []
+    for first, last, parts in registers:
+        drop.update(range(first, last + 1))
+        for key, q_text, d_text, width in parts:
+            number = numbers[key]
+            ports += 2
+            extra.append("  wire width %d input %d \\q_%d" % (width, ports - 1, number))
+            extra.append("  wire width %d output %d \\d_%d" % (width, ports, number))
+            extra.append("  connect %s \\q_%d" % (q_text, number))
+            extra.append("  connect \\d_%d %s" % (number, d_text))
+    output = []
+    for number, line in enumerate(lines):
+        if number in drop:
+            continue
+        if line.startswith("module "):
+            line = "module \\" + module
+        if line == "end":
+            output += extra
+        output.append(line)
+    with open(path, "w") as handle:
+        handle.write("\n".join(output))
+
+
+# COUNTEREXAMPLE
+def read_trace(path):
+    """Values of the miter's own ports in the first step."""
+    codes = {}
+    depth = 0
+    with open(path) as handle:
+        head, body = handle.read().split("$enddefinitions", 1)
+    for words in (line.split() for line in head.split("\n")):
+        if words[:1] == ["$scope"]:
+            depth += 1
+        elif words[:1] == ["$upscope"]:
+            depth -= 1
+        elif words[:1] == ["$var"] and depth == 1:
+            codes[words[3]] = words[4]
+    values = {}
+    for line in body.split("\n#")[1].split("\n")[1:]:
+        words = line.split()
+        if len(words) == 2 and words[0].startswith("b"):
+            value, code = words[0][1:], words[1]
+        elif len(words) == 1 and words[0][0] in "01xz":
+            value, code = words[0][0], words[0][1:]
+        else:
+            continue
+        if code in codes:
+            values[codes[code]] = value
+    return values
+
+
+def show_trace(path, work):
+    with open(os.path.join(work, "registers.txt")) as handle:
+        keys = dict(line.split() for line in handle)
+    values = read_trace(path)
+
+    def label(port):
+        kind, _, number = port.partition("_")
+        if kind in ("q", "d") and number in keys:
+            return ("next " if kind == "d" else "") + keys[number]
+        return port
+
+    def show(value):
+        return value if "x" in value or len(value) < 5 else hex(int(value, 2))
+
+    print("counterexample, from %s:" % path)
+    differing = []
+    for name in sorted(values):
+        other = "gate_" + name[5:]
+        if name.startswith("gold_") and values.get(other, values[name]) != values[name]:
+            differing.append(name)
+            print("  differs %s: old %s, new %s" % (label(name[5:]), show(values[name]),
+                                                    show(values[other])))
+
+    # inputs and register values in the cone of the first difference
+    cone = os.path.join(work, "cone.txt")
+    first = differing[0][5:] if differing else "trigger"
+    run(["yosys", "-q", "-p", "read_rtlil miter.il; select -write %s w:gold_%s w:gate_%s %%u %%ci* i:* %%i"
+         % (cone, first, first)], os.path.join(work, "cone.log"), work)
+    with open(cone) as handle:
+        inputs = sorted(line.strip().split("/", 1)[1] for line in handle if line.strip())
+    for name in inputs:
+        if name in values:
+            print("  %s = %s" % (label(name[3:]), show(values[name])))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
+    parser.add_argument("base", help="commit of the old version")
+    parser.add_argument("module")
+    parser.add_argument("params", nargs="*", help="NAME=VALUE of the module")
+    parser.add_argument("--new", help="commit of the new version, default this checkout")
+    parser.add_argument("--define", action="append", default=[])
+    parser.add_argument("--fault", nargs=3, metavar=("FILE", "OLD", "NEW"),
+                        help="plant a fault in the copy of the new version")
+    parser.add_argument("--engine", default="smtbmc yices")
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds of the solver")
+    parser.add_argument("--build", default="build/rewrite")
+    args = parser.parse_args()
+
+    tag = "_".join([args.module] + [param.replace("=", "") for param in args.params])
+    if args.fault:
+        tag += "_fault"
+    work = os.path.abspath(os.path.join(args.build, tag))
+    if os.path.exists(work):
+        shutil.rmtree(work)
+    os.makedirs(work)
+    started = time.time()
+
+    # OLD AND NEW VERSIONS
+    extract(args.base, os.path.join(work, "old"))
+    if args.new:
+        extract(args.new, os.path.join(work, "new"))
+    else:
+        shutil.copytree("rtl", os.path.join(work, "new", "rtl"))
+    if args.fault:
+        plant(os.path.join(work, "new"), args.fault)
+
+    # FLATTENED NETLISTS
+    netlists = {}
+    for side in ("old", "new"):
+        script = os.path.join(work, side + ".ys")
+        with open(script, "w") as handle:
+            handle.write(read_script(os.path.join(work, side), args.module, args.params,
+                                     args.define, os.path.join(work, side)))
+        if run(["yosys", "-q", "-s", script], os.path.join(work, side + ".log"), work) != 0:
+            print("%s: reading the %s version failed, see %s.log" % (tag, side, side))
+            return 1
+        netlists[side] = parse_module(os.path.join(work, side + ".il"))
+
+    # REGISTER MATCHING
+    found = {}
+    for side, (lines, widths, _) in netlists.items():
+        found[side] = find_registers(lines, widths, side)
+    parts = {side: dict((key, width) for _, _, chunk in found[side] for key, _, _, width in chunk)
+             for side in found}
+    pairs, old_left, new_left, by_rule = match_registers(parts["old"], parts["new"])
+    if old_left or new_left:
+        print("%s: registers without a partner, old %s, new %s, NOT PROVED"
+              % (tag, old_left[:10], new_left[:10]))
+        return 1
+    bits = sum(parts["old"].values())
+    print("%s: %d register bits matched in %d groups, %d by the _reg rule"
+          % (tag, bits, len(pairs), by_rule))
+
+    # MITER
+    numbers = dict((key, number) for number, key in enumerate(sorted(parts["old"])))
+    with open(os.path.join(work, "registers.txt"), "w") as handle:
+        for key in sorted(numbers, key=numbers.get):
+            handle.write("%d %s\n" % (numbers[key], key))
+    for side in ("old", "new"):
+        lines, _, ports = netlists[side]
+        if side == "new":
+            numbers = dict((new, numbers[old]) for new, old in pairs.items())
+        write_cut(lines, found[side], ports, numbers, side, os.path.join(work, side + "_cut.il"))
+    with open(os.path.join(work, "miter.ys"), "w") as handle:
+        handle.write("\n".join([
+            "read_rtlil old_cut.il",
+            "read_rtlil new_cut.il",
+            "miter -equiv -flatten -make_assert -make_outputs old new miter",
+            "hierarchy -top miter",
+            "tee -o miter_full.stat stat",
+            "opt -fast -keepdc",
+            "tee -o miter.stat stat",
+            "write_rtlil miter.il",
+        ]) + "\n")
+    if run(["yosys", "-q", "-s", "miter.ys"], os.path.join(work, "miter.log"), work) != 0:
+        print("%s: the miter was not built (ports differ?), see miter.log" % tag)
+        return 1
+    sizes = []
+    for name in ("miter_full.stat", "miter.stat"):
+        with open(os.path.join(work, name)) as handle:
+            sizes.append(re.findall(r"^\s+(\d+) cells$", handle.read(), re.M)[0])
+    print("%s: miter of %s cells, %s after merging equal logic" % (tag, sizes[0], sizes[1]))
+
+    # PROOF
+    with open(os.path.join(work, "miter.sby"), "w") as handle:
+        handle.write("\n".join([
+            "[options]", "mode prove", "depth 1", "timeout %d" % args.timeout, "",
+            "[engines]", args.engine, "",
+            "[script]", "read_rtlil miter.il", "prep -top miter", "",
+            "[files]", os.path.join(work, "miter.il"), "",
+        ]))
+    run(["sby", "-f", "miter.sby"], os.path.join(work, "sby.log"), work)
+    status = "ERROR"
+    if os.path.exists(os.path.join(work, "miter", "status")):
+        with open(os.path.join(work, "miter", "status")) as handle:
+            status = handle.read().split()[0]
+    elapsed = time.time() - started
+    if status == "FAIL":
+        show_trace(os.path.join(work, "miter", "engine_0", "trace.vcd"), work)
+    verdict = "PROVED EQUAL" if status == "PASS" else "NOT PROVED (%s)" % status
+    print("%s: %s in %.0f s, see %s" % (tag, verdict, elapsed, work))
+    return 0 if status == "PASS" else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

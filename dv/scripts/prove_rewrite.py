@@ -230,18 +230,18 @@ def write_cut(lines, registers, ports, numbers, module, path):
 
 # COUNTEREXAMPLE
 def read_trace(path):
-    """Values of the miter's own ports in the first step."""
+    """Values in the first step, by name below the miter."""
     codes = {}
-    depth = 0
+    scopes = []
     with open(path) as handle:
         head, body = handle.read().split("$enddefinitions", 1)
     for words in (line.split() for line in head.split("\n")):
         if words[:1] == ["$scope"]:
-            depth += 1
+            scopes.append(words[2])
         elif words[:1] == ["$upscope"]:
-            depth -= 1
-        elif words[:1] == ["$var"] and depth == 1:
-            codes[words[3]] = words[4]
+            scopes.pop()
+        elif words[:1] == ["$var"]:
+            codes[words[3]] = ".".join(scopes[1:] + [words[4]])
     values = {}
     for line in body.split("\n#")[1].split("\n")[1:]:
         words = line.split()
@@ -256,7 +256,7 @@ def read_trace(path):
     return values
 
 
-def show_trace(path, work):
+def show_trace(path, work, outputs):
     with open(os.path.join(work, "registers.txt")) as handle:
         keys = dict(line.split() for line in handle)
     values = read_trace(path)
@@ -272,23 +272,40 @@ def show_trace(path, work):
 
     print("counterexample, from %s:" % path)
     differing = []
-    for name in sorted(values):
-        other = "gate_" + name[5:]
-        if name.startswith("gold_") and values.get(other, values[name]) != values[name]:
+    for name in outputs:
+        old = values.get("gold." + name)
+        new = values.get("gate." + name)
+        if old is not None and new is not None and old != new:
             differing.append(name)
-            print("  differs %s: old %s, new %s" % (label(name[5:]), show(values[name]),
-                                                    show(values[other])))
+            print("  differs %s: old %s, new %s" % (label(name), show(old), show(new)))
+    if not differing:
+        return
 
     # inputs and register values in the cone of the first difference
     cone = os.path.join(work, "cone.txt")
-    first = differing[0][5:] if differing else "trigger"
-    run(["yosys", "-q", "-p", "read_rtlil miter.il; select -write %s w:gold_%s w:gate_%s %%u %%ci* i:* %%i"
-         % (cone, first, first)], os.path.join(work, "cone.log"), work)
+    run(["yosys", "-q", "-p", "read_rtlil named.il; select -write %s w:gold.%s w:gate.%s %%u %%ci* i:* %%i"
+         % (cone, differing[0], differing[0])], os.path.join(work, "cone.log"), work)
     with open(cone) as handle:
         inputs = sorted(line.strip().split("/", 1)[1] for line in handle if line.strip())
     for name in inputs:
         if name in values:
             print("  %s = %s" % (label(name[3:]), show(values[name])))
+
+
+def prove(work, name, engine, timeout):
+    with open(os.path.join(work, name + ".sby"), "w") as handle:
+        handle.write("\n".join([
+            "[options]", "mode prove", "depth 1", "timeout %d" % timeout, "",
+            "[engines]", engine, "",
+            "[script]", "read_rtlil %s.il" % name, "prep -top miter", "",
+            "[files]", os.path.join(work, name + ".il"), "",
+        ]))
+    run(["sby", "-f", name + ".sby"], os.path.join(work, name + "_sby.log"), work)
+    try:
+        with open(os.path.join(work, name, "status")) as handle:
+            return handle.read().split()[0]
+    except (OSError, IndexError):
+        return "ERROR"
 
 
 def main():
@@ -364,10 +381,13 @@ def main():
         handle.write("\n".join([
             "read_rtlil old_cut.il",
             "read_rtlil new_cut.il",
-            "miter -equiv -flatten -make_assert -make_outputs old new miter",
+            "miter -equiv -flatten -make_assert old new miter",
             "hierarchy -top miter",
             "tee -o miter_full.stat stat",
             "opt -fast -keepdc",
+            "write_rtlil named.il",
+            "opt_expr -fine -keepdc",
+            "opt_clean -purge",
             "tee -o miter.stat stat",
             "write_rtlil miter.il",
         ]) + "\n")
@@ -381,21 +401,15 @@ def main():
     print("%s: miter of %s cells, %s after merging equal logic" % (tag, sizes[0], sizes[1]))
 
     # PROOF
-    with open(os.path.join(work, "miter.sby"), "w") as handle:
-        handle.write("\n".join([
-            "[options]", "mode prove", "depth 1", "timeout %d" % args.timeout, "",
-            "[engines]", args.engine, "",
-            "[script]", "read_rtlil miter.il", "prep -top miter", "",
-            "[files]", os.path.join(work, "miter.il"), "",
-        ]))
-    run(["sby", "-f", "miter.sby"], os.path.join(work, "sby.log"), work)
-    status = "ERROR"
-    if os.path.exists(os.path.join(work, "miter", "status")):
-        with open(os.path.join(work, "miter", "status")) as handle:
-            status = handle.read().split()[0]
+    status = prove(work, "miter", args.engine, args.timeout)
     elapsed = time.time() - started
     if status == "FAIL":
-        show_trace(os.path.join(work, "miter", "engine_0", "trace.vcd"), work)
+        # The proof ran on the miter without its internal names, so the
+        # counterexample is found again on the named one.
+        prove(work, "named", args.engine, args.timeout)
+        outputs = [line.split()[-1][1:] for line in netlists["old"][0] if " output " in line]
+        outputs += ["d_%d" % number for number in range(len(parts["old"]))]
+        show_trace(os.path.join(work, "named", "engine_0", "trace.vcd"), work, outputs)
     verdict = "PROVED EQUAL" if status == "PASS" else "NOT PROVED (%s)" % status
     print("%s: %s in %.0f s, see %s" % (tag, verdict, elapsed, work))
     return 0 if status == "PASS" else 1

@@ -29,6 +29,7 @@ STATE_TYPES = re.compile(
     r"aldff|aldffe|ff|dlatch|adlatch|dlatchsr|sr|mem|mem_v2|memrd|memrd_v2|memwr|"
     r"memwr_v2|meminit|meminit_v2|anyinit|anyconst|anyseq|allconst|allseq)$")
 IDENTIFIER = re.compile(r"[A-Za-z_][A-Za-z0-9_]*")
+MODELS = os.path.join("dv", "models")  # macro models, kept as black boxes
 
 
 def run(command, log, cwd):
@@ -40,7 +41,7 @@ def run(command, log, cwd):
 # SOURCE TREES
 def extract(commit, target):
     os.makedirs(target)
-    archive = subprocess.run(["git", "archive", commit, "rtl"], check=True,
+    archive = subprocess.run(["git", "archive", commit, "rtl", MODELS], check=True,
                              capture_output=True).stdout
     subprocess.run(["tar", "-x", "-C", target], input=archive, check=True)
 
@@ -56,12 +57,16 @@ def plant(root, fault):
         handle.write(text.replace(old, new))
 
 
-def read_script(root, module, params, defines, netlist):
+def read_script(root, module, params, macros, netlist):
     with open(os.path.join(root, "rtl", "bcpr.f")) as handle:
         files = [os.path.join(root, line.strip()) for line in handle
                  if line.strip() and not line.startswith("+")]
     options = ["--single-unit", "-I", os.path.join(root, "rtl")]
-    options += ["-D" + define for define in defines]
+    if macros:
+        options.append("-DBCPR_MACROS")
+        for name in sorted(os.listdir(os.path.join(root, MODELS))):
+            files.append(os.path.join(root, MODELS, name))
+            options += ["--blackboxed-module", os.path.splitext(name)[0]]
     options += files + ["--top", module]
     for param in params:
         options += ["-G", param]
@@ -116,25 +121,52 @@ def sig_bits(text, widths):
 
 # REGISTER CUT
 def parse_module(path):
+    """The flattened module's lines, wire widths and port count, and the black boxes' ports."""
     with open(path) as handle:
         lines = handle.read().split("\n")
-    modules = [number for number, line in enumerate(lines) if line.startswith("module ")]
-    if len(modules) != 1:
-        sys.exit("%s holds %d modules after flattening" % (path, len(modules)))
+    modules = {}
+    boxes = set()
+    name = None
+    for number, line in enumerate(lines):
+        if line.startswith("module "):
+            name = line.split()[1]
+            modules[name] = [number, number]
+            before = number - 1
+            while lines[before].startswith("attribute "):
+                if lines[before].startswith("attribute \\blackbox "):
+                    boxes.add(name)
+                before -= 1
+        elif line == "end":
+            modules[name][1] = number
+    tops = [name for name in modules if name not in boxes]
+    if len(tops) != 1:
+        sys.exit("%s holds %d modules after flattening" % (path, len(tops)))
     widths = {}
-    ports = 0
-    for line in lines:
-        words = line.split()
-        if line.startswith("  wire "):
-            widths[words[-1]] = int(words[words.index("width") + 1]) if "width" in words else 1
-            for key in ("input", "output", "inout"):
-                if key in words:
-                    ports = max(ports, int(words[words.index(key) + 1]))
-    return lines, widths, ports
+    ports = {}
+    for name, (first, last) in modules.items():
+        widths[name] = {}
+        ports[name] = {}
+        for line in lines[first:last]:
+            words = line.split()
+            if line.startswith("  wire "):
+                widths[name][words[-1]] = int(words[words.index("width") + 1]) if "width" in words else 1
+                for key in ("input", "output", "inout"):
+                    if key in words:
+                        ports[name][words[-1]] = (key, int(words[words.index(key) + 1]))
+    first, last = modules[tops[0]]
+    count = max([number for _, number in ports[tops[0]].values()] + [0])
+    boxes = dict((name, dict((port, (kind, widths[name][port]))
+                             for port, (kind, _) in ports[name].items())) for name in boxes)
+    return lines[first:last + 1], widths[tops[0]], count, boxes
 
 
-def find_registers(lines, widths, path):
-    """Each flip-flop as (first line, last line, parts), a part being key, q and d."""
+def find_registers(lines, widths, boxes, path):
+    """Each flip-flop and black box as (first line, last line, parts).
+
+    A part is a key, the signal its input q drives, the signal its output d
+    takes and a width. A black box keeps its state, so its inputs are
+    compared and its outputs are shared, like a register's.
+    """
     registers = []
     number = 0
     while number < len(lines):
@@ -144,6 +176,21 @@ def find_registers(lines, widths, path):
             continue
         kind = line.split()[1]
         end = lines.index("  end", number)
+        if kind in boxes:
+            parts = []
+            for text in lines[number + 1:end]:
+                words = text.split(None, 2)
+                if words[0] != "connect":
+                    continue
+                direction, width = boxes[kind][words[1]]
+                key = "%s(%s).%s" % (line.split()[2][1:], kind[1:], words[1][1:])
+                if direction == "input":
+                    parts.append((key, None, words[2], width))
+                else:
+                    parts.append((key, words[2], None, width))
+            registers.append((number, end, parts))
+            number = end + 1
+            continue
         if not kind.startswith("$"):
             sys.exit("%s: instance of %s left after flattening" % (path, kind))
         if STATE_TYPES.match(kind):
@@ -210,11 +257,14 @@ def write_cut(lines, registers, ports, numbers, module, path):
         drop.update(range(first, last + 1))
         for key, q_text, d_text, width in parts:
             number = numbers[key]
-            ports += 2
-            extra.append("  wire width %d input %d \\q_%d" % (width, ports - 1, number))
-            extra.append("  wire width %d output %d \\d_%d" % (width, ports, number))
-            extra.append("  connect %s \\q_%d" % (q_text, number))
-            extra.append("  connect \\d_%d %s" % (number, d_text))
+            if q_text:
+                ports += 1
+                extra.append("  wire width %d input %d \\q_%d" % (width, ports, number))
+                extra.append("  connect %s \\q_%d" % (q_text, number))
+            if d_text:
+                ports += 1
+                extra.append("  wire width %d output %d \\d_%d" % (width, ports, number))
+                extra.append("  connect \\d_%d %s" % (number, d_text))
     output = []
     for number, line in enumerate(lines):
         if number in drop:
@@ -314,7 +364,8 @@ def main():
     parser.add_argument("module")
     parser.add_argument("params", nargs="*", help="NAME=VALUE of the module")
     parser.add_argument("--new", help="commit of the new version, default this checkout")
-    parser.add_argument("--define", action="append", default=[])
+    parser.add_argument("--macros", action="store_true",
+                        help="the macro build, with the macros as black boxes")
     parser.add_argument("--fault", nargs=3, metavar=("FILE", "OLD", "NEW"),
                         help="plant a fault in the copy of the new version")
     parser.add_argument("--engine", default="smtbmc yices")
@@ -323,6 +374,8 @@ def main():
     args = parser.parse_args()
 
     tag = "_".join([args.module] + [param.replace("=", "") for param in args.params])
+    if args.macros:
+        tag += "_macros"
     if args.fault:
         tag += "_fault"
     work = os.path.abspath(os.path.join(args.build, tag))
@@ -337,6 +390,7 @@ def main():
         extract(args.new, os.path.join(work, "new"))
     else:
         shutil.copytree("rtl", os.path.join(work, "new", "rtl"))
+        shutil.copytree(MODELS, os.path.join(work, "new", MODELS))
     if args.fault:
         plant(os.path.join(work, "new"), args.fault)
 
@@ -346,7 +400,7 @@ def main():
         script = os.path.join(work, side + ".ys")
         with open(script, "w") as handle:
             handle.write(read_script(os.path.join(work, side), args.module, args.params,
-                                     args.define, os.path.join(work, side)))
+                                     args.macros, os.path.join(work, side)))
         if run(["yosys", "-q", "-s", script], os.path.join(work, side + ".log"), work) != 0:
             print("%s: reading the %s version failed, see %s.log" % (tag, side, side))
             return 1
@@ -354,8 +408,8 @@ def main():
 
     # REGISTER MATCHING
     found = {}
-    for side, (lines, widths, _) in netlists.items():
-        found[side] = find_registers(lines, widths, side)
+    for side, (lines, widths, _, boxes) in netlists.items():
+        found[side] = find_registers(lines, widths, boxes, side)
     parts = {side: dict((key, width) for _, _, chunk in found[side] for key, _, _, width in chunk)
              for side in found}
     pairs, old_left, new_left, by_rule = match_registers(parts["old"], parts["new"])
@@ -363,9 +417,10 @@ def main():
         print("%s: registers without a partner, old %s, new %s, NOT PROVED"
               % (tag, old_left[:10], new_left[:10]))
         return 1
-    bits = sum(parts["old"].values())
-    print("%s: %d register bits matched in %d groups, %d by the _reg rule"
-          % (tag, bits, len(pairs), by_rule))
+    bits = sum(width for key, width in parts["old"].items() if "(" not in key)
+    macro_ports = len([key for key in parts["old"] if "(" in key])
+    print("%s: %d register bits and %d macro ports matched in %d groups, %d by the _reg rule"
+          % (tag, bits, macro_ports, len(pairs), by_rule))
 
     # MITER
     numbers = dict((key, number) for number, key in enumerate(sorted(parts["old"])))
@@ -373,7 +428,7 @@ def main():
         for key in sorted(numbers, key=numbers.get):
             handle.write("%d %s\n" % (numbers[key], key))
     for side in ("old", "new"):
-        lines, _, ports = netlists[side]
+        lines, _, ports, _ = netlists[side]
         if side == "new":
             numbers = dict((new, numbers[old]) for new, old in pairs.items())
         write_cut(lines, found[side], ports, numbers, side, os.path.join(work, side + "_cut.il"))

@@ -30,6 +30,7 @@ STATE_TYPES = re.compile(
     r"memwr_v2|meminit|meminit_v2|anyinit|anyconst|anyseq|allconst|allseq)$")
 IDENTIFIER = re.compile(r"[A-Za-z_][A-Za-z0-9_]*")
 MODELS = os.path.join("dv", "models")  # macro models, kept as black boxes
+SHOWN = 8  # differing outputs listed
 
 
 def run(command, log, cwd):
@@ -318,7 +319,10 @@ def show_trace(path, work, outputs):
         return port
 
     def show(value):
-        return value if "x" in value or len(value) < 5 else hex(int(value, 2))
+        if "x" in value or len(value) < 5:
+            return "%d'b%s" % (len(value), value)
+        text = hex(int(value, 2))
+        return text if len(text) <= 34 else "%s... (%d bits)" % (text[:34], len(value))
 
     print("counterexample, from %s:" % path)
     differing = []
@@ -327,7 +331,10 @@ def show_trace(path, work, outputs):
         new = values.get("gate." + name)
         if old is not None and new is not None and old != new:
             differing.append(name)
-            print("  differs %s: old %s, new %s" % (label(name), show(old), show(new)))
+            if len(differing) <= SHOWN:
+                print("  differs %s: old %s, new %s" % (label(name), show(old), show(new)))
+    if len(differing) > SHOWN:
+        print("  and %d more outputs differ" % (len(differing) - SHOWN))
     if not differing:
         return
 
@@ -337,9 +344,10 @@ def show_trace(path, work, outputs):
          % (cone, differing[0], differing[0])], os.path.join(work, "cone.log"), work)
     with open(cone) as handle:
         inputs = sorted(line.strip().split("/", 1)[1] for line in handle if line.strip())
+    print("  the inputs and registers that %s depends on:" % label(differing[0]))
     for name in inputs:
         if name in values:
-            print("  %s = %s" % (label(name[3:]), show(values[name])))
+            print("    %s = %s" % (label(name[3:]), show(values[name])))
 
 
 def prove(work, name, engine, timeout):

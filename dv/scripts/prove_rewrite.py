@@ -58,22 +58,32 @@ def plant(root, fault):
         handle.write(text.replace(old, new))
 
 
-def read_script(root, module, params, macros, netlist):
+def read_script(root, module, params, macros, frontend, netlist):
     with open(os.path.join(root, "rtl", "bcpr.f")) as handle:
         files = [os.path.join(root, line.strip()) for line in handle
                  if line.strip() and not line.startswith("+")]
-    options = ["--single-unit", "-I", os.path.join(root, "rtl")]
+    models = []
     if macros:
-        options.append("-DBCPR_MACROS")
-        for name in sorted(os.listdir(os.path.join(root, MODELS))):
-            files.append(os.path.join(root, MODELS, name))
-            options += ["--blackboxed-module", os.path.splitext(name)[0]]
-    options += files + ["--top", module]
-    for param in params:
-        options += ["-G", param]
-    return "\n".join([
-        "read_slang " + " ".join(options),
-        "hierarchy -top " + module,
+        models = [os.path.join(root, MODELS, name)
+                  for name in sorted(os.listdir(os.path.join(root, MODELS)))]
+    include = "-I" + os.path.join(root, "rtl")
+    define = ["-DBCPR_MACROS"] if macros else []
+    if frontend == "slang":
+        options = ["--single-unit", include] + define + files + models + ["--top", module]
+        for model in models:
+            options += ["--blackboxed-module", os.path.splitext(os.path.basename(model))[0]]
+        for param in params:
+            options += ["-G", param]
+        read = ["read_slang " + " ".join(options), "hierarchy -top " + module]
+    else:
+        # The Verilog frontend of the solver's own tools, for a module whose
+        # elaboration by slang does not fit the memory.
+        read = ["read_verilog -sv -defer %s" % " ".join([include] + define + files)]
+        if models:
+            read.append("read_verilog -lib " + " ".join(models))
+        read.append("hierarchy -top %s%s" % (module, "".join(
+            " -chparam %s %s" % tuple(param.split("=", 1)) for param in params)))
+    return "\n".join(read + [
         "proc",
         "flatten",
         "memory -nomap",
@@ -376,6 +386,7 @@ def main():
                         help="the macro build, with the macros as black boxes")
     parser.add_argument("--fault", nargs=3, metavar=("FILE", "OLD", "NEW"),
                         help="plant a fault in the copy of the new version")
+    parser.add_argument("--frontend", choices=("slang", "verilog"), default="slang")
     parser.add_argument("--engine", default="smtbmc yices")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds of the solver")
     parser.add_argument("--build", default="build/rewrite")
@@ -384,6 +395,8 @@ def main():
     tag = "_".join([args.module] + [param.replace("=", "") for param in args.params])
     if args.macros:
         tag += "_macros"
+    if args.frontend != "slang":
+        tag += "_" + args.frontend
     if args.fault:
         tag += "_fault"
     work = os.path.abspath(os.path.join(args.build, tag))
@@ -408,7 +421,7 @@ def main():
         script = os.path.join(work, side + ".ys")
         with open(script, "w") as handle:
             handle.write(read_script(os.path.join(work, side), args.module, args.params,
-                                     args.macros, os.path.join(work, side)))
+                                     args.macros, args.frontend, os.path.join(work, side)))
         if run(["yosys", "-q", "-s", script], os.path.join(work, side + ".log"), work) != 0:
             print("%s: reading the %s version failed, see %s.log" % (tag, side, side))
             return 1

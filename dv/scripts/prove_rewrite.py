@@ -1,19 +1,15 @@
 #!/usr/bin/env python3
 """Run by hand, not in CI: prove a module unchanged between two commits.
 
-Both versions are read with their whole RTL file list, flattened with the
-given parameters, and every flip-flop is cut into an input for its output
-and an output for its next value. The registers of the old version are
-matched to those of the new one by name, where one part of a name may have
-gained the suffix _reg. The combinational miter of the two cut designs is
-then proved by the solver, so equal next values and outputs from equal
-register values and inputs show the two sequential designs equal from any
-common start, reset included. A register left without a partner fails.
-
-Example, the W8 inverse stage of the LANES 4 build:
+Every flip-flop of the flattened module is cut into an input for its value
+and an output for its next value, and the registers of the old version are
+paired with those of the new one by name, one part of a name having gained
+_reg at most. Equal next values and outputs from equal inputs and register
+values make the two designs equal from any common start, reset included.
+The macros of the macro build are cut the same way, as black boxes.
 
    python3 dv/scripts/prove_rewrite.py b789c29 bcpr_fft_dit_w8 \
-       LANES=4 STAGE=10 TRANSFORMS=2 --new 7cc7565
+       LANES=4 STAGE=10 TRANSFORMS=2 --new 7cc7565 --macros
 """
 
 import argparse
@@ -160,7 +156,8 @@ def parse_module(path):
         for line in lines[first:last]:
             words = line.split()
             if line.startswith("  wire "):
-                widths[name][words[-1]] = int(words[words.index("width") + 1]) if "width" in words else 1
+                width = int(words[words.index("width") + 1]) if "width" in words else 1
+                widths[name][words[-1]] = width
                 for key in ("input", "output", "inout"):
                     if key in words:
                         ports[name][words[-1]] = (key, int(words[words.index(key) + 1]))
@@ -350,8 +347,9 @@ def show_trace(path, work, outputs):
 
     # inputs and register values in the cone of the first difference
     cone = os.path.join(work, "cone.txt")
-    run(["yosys", "-q", "-p", "read_rtlil named.il; select -write %s w:gold.%s w:gate.%s %%u %%ci* i:* %%i"
-         % (cone, differing[0], differing[0])], os.path.join(work, "cone.log"), work)
+    select = "w:gold.%s w:gate.%s %%u %%ci* i:* %%i" % (differing[0], differing[0])
+    run(["yosys", "-q", "-p", "read_rtlil named.il; select -write %s %s" % (cone, select)],
+        os.path.join(work, "cone.log"), work)
     with open(cone) as handle:
         inputs = sorted(line.strip().split("/", 1)[1] for line in handle if line.strip())
     print("  the inputs and registers that %s depends on:" % label(differing[0]))

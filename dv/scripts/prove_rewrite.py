@@ -476,7 +476,6 @@ def main():
 
     # PROOF
     status = prove(work, "miter", args.engine, args.timeout)
-    elapsed = time.time() - started
     if status == "FAIL":
         # The proof ran on the miter without its internal names, so the
         # counterexample is found again on the named one.
@@ -484,6 +483,7 @@ def main():
         outputs = [line.split()[-1][1:] for line in netlists["old"][0] if " output " in line]
         outputs += ["d_%d" % number for number in range(len(parts["old"]))]
         show_trace(os.path.join(work, "named", "engine_0", "trace.vcd"), work, outputs)
+    elapsed = time.time() - started
     verdict = "PROVED EQUAL" if status == "PASS" else "NOT PROVED (%s)" % status
     print("%s: %s in %.0f s, see %s" % (tag, verdict, elapsed, work))
     return 0 if status == "PASS" else 1

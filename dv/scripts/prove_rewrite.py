@@ -184,6 +184,9 @@ def find_registers(lines, widths, boxes, path):
             continue
         kind = line.split()[1]
         end = lines.index("  end", number)
+        first = number
+        while lines[first - 1].startswith("  attribute "):
+            first -= 1
         if kind in boxes:
             parts = []
             for text in lines[number + 1:end]:
@@ -196,7 +199,7 @@ def find_registers(lines, widths, boxes, path):
                     parts.append((key, None, words[2], width))
                 else:
                     parts.append((key, words[2], None, width))
-            registers.append((number, end, parts))
+            registers.append((first, end, parts))
             number = end + 1
             continue
         if not kind.startswith("$"):
@@ -222,7 +225,7 @@ def find_registers(lines, widths, boxes, path):
                 for q_bit, d_bit in zip(q_bits, d_bits):
                     name, bit = q_bit.split()
                     parts.append(("%s:%s" % (name[1:], bit[1:-1]), q_bit, d_bit, 1))
-            registers.append((number, end, parts))
+            registers.append((first, end, parts))
         number = end + 1
     return registers
 

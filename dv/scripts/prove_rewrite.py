@@ -72,8 +72,8 @@ def read_script(root, module, params, macros, frontend, netlist):
             options += ["-G", param]
         read = ["read_slang " + " ".join(options), "hierarchy -top " + module]
     else:
-        # The Verilog frontend of the solver's own tools, for a module whose
-        # elaboration by slang does not fit the memory.
+        # Yosys's own Verilog frontend, for a module whose elaboration by
+        # slang does not fit the memory.
         read = ["read_verilog -sv -defer %s" % " ".join([include] + define + files)]
         if models:
             read.append("read_verilog -lib " + " ".join(models))

@@ -635,3 +635,40 @@ A register whose reset value is mutated is left out of the matching
 (``--nomatch``), together with any register its argument needs, so that its
 partition is proved sequentially. ``--source`` and ``--line`` take the
 original file from elsewhere, for a row whose line has moved.
+
+Rewrites
+--------
+
+The house-style rewrite of the RTL (register names ending in ``_reg``,
+output ports driven from registers, the pilot estimate sums as one adder and
+the D table's lane index as a mask) was proved to leave the logic unchanged,
+module by module, between the commit before it and the commit that ends it.
+Most modules were proved with eqy. ``dv/scripts/prove_rewrite.py BASE MODULE
+NAME=VALUE ...`` proved the three that eqy did not finish or that had new
+arithmetic. It cuts every register into an input and an output, pairs the
+registers of the two versions by name, and proves that their next values and
+outputs agree, which makes the two equal from any common start. ``--macros``
+does the same on the macro build, with the macros as black boxes paired by
+instance. It is run by hand, not in CI. Each proof was shown to fail once on
+a scratch copy with a planted fault.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Parameters
+     - Builds
+     - Time
+   * - bcpr_fft_dit_w8
+     - LANES 4 and 1, TRANSFORMS 2, STAGE 4, 7 and 10
+     - flip-flop and macro
+     - 4 to 154 s each
+   * - bcpr_pilot
+     - LANES 4 and 1
+     - flip-flop and macro
+     - 26 to 80 s each
+   * - bcpr_wiener_dtable
+     - LANES 4 (its only build)
+     - flip-flop, read by the Yosys Verilog frontend because slang's
+       elaboration of the table did not fit in 4 GB
+     - 1,455 s

@@ -166,6 +166,9 @@ module bcpr_fd_mimo_latency_formal #(
   always @(posedge clk) begin
     if (past_valid_reg && rst_n) begin
       c_slot_slowest : cover (spec_done && slot_age_reg == AGE_W'(SLOT_LAT));
+`ifdef CHECK_SLOT_BOUND
+      a_slot_bound : assert (!slot_owed_reg || slot_age_reg <= AGE_W'(SLOT_LAT));
+`endif
     end
   end
 `endif

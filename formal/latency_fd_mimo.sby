@@ -9,9 +9,11 @@
 # two cycles after its push. The unit issues no later than that reference,
 # and the pairing order bounds the reference's backlog, which gives the
 # bound. slot_cover reaches it with gapless bins.
-# slot_full and slot_full_cover are the same at full size, where the bound is
-# 152. slot_full takes about 20 minutes and slot_full_cover about as long,
-# so they are not in the formal job list.
+# slot_full is the same proof at full size, where the bound is 152. It takes
+# about 20 minutes, so it is not in the formal job list. A cover that deep
+# takes too long and too much memory, so slot_full_tight shows instead that
+# the bound is reached: with gapless bins and the bound lowered to 151, the
+# bounded check must fail, and it does at step 665.
 #
 # issue, done and cover cut the FFT length to 32 (8 beats a segment). issue
 # bounds the last pair of a segment within 11 cycles of its last bin, to
@@ -24,7 +26,7 @@ cover
 slot
 slot_cover
 slot_full
-slot_full_cover
+slot_full_tight
 
 [options]
 issue: mode bmc
@@ -39,9 +41,10 @@ slot_cover: mode cover
 slot_cover: depth 110
 slot_full: mode prove
 slot_full: depth 4
-slot_full_cover: mode cover
-slot_full_cover: depth 670
-slot_full_cover: skip 640
+slot_full_tight: mode bmc
+slot_full_tight: depth 670
+slot_full_tight: expect fail
+slot_full_tight: aigsmt none
 
 [engines]
 issue: abc bmc3
@@ -50,7 +53,7 @@ cover: smtbmc yices
 slot: smtbmc bitwuzla
 slot_cover: smtbmc bitwuzla
 slot_full: smtbmc bitwuzla
-slot_full_cover: smtbmc bitwuzla
+slot_full_tight: abc bmc3
 
 [script]
 issue: read_slang --single-unit -D FORMAL -D CHECK_ISSUE -D SMALL_LOG2_NFFT=5 --blackboxed-module bcpr_fd_ctable --blackboxed-module bcpr_fd_unpack --blackboxed-module bcpr_fd_mac --blackboxed-module bcpr_fd_shift --blackboxed-module bcpr_fd_repack --blackboxed-module bcpr_fd_spec -I . bcpr_defines_small.vh bcpr_ram_sp.v bcpr_fifo_pr.v bcpr_fd_csa.v bcpr_fd_round.v bcpr_twiddle_rom.v bcpr_fd_ctable.v bcpr_fd_mac.v bcpr_fd_shift.v bcpr_fd_repack.v bcpr_fd_unpack.v bcpr_fd_spec.v bcpr_fd_pair.v bcpr_fd_mimo.v bcpr_fd_mimo_latency_formal.sv --top bcpr_fd_mimo_latency_formal
@@ -59,7 +62,7 @@ cover: read_slang --single-unit -D FORMAL -D SMALL_LOG2_NFFT=5 --blackboxed-modu
 slot: read_slang --single-unit -D FORMAL -D CHECK_SLOT -D SMALL_LOG2_NFFT=8 --blackboxed-module bcpr_fd_ctable --blackboxed-module bcpr_fd_unpack --blackboxed-module bcpr_fd_mac --blackboxed-module bcpr_fd_shift --blackboxed-module bcpr_fd_repack --blackboxed-module bcpr_fd_spec -I . bcpr_defines_small.vh bcpr_ram_sp.v bcpr_fifo_pr.v bcpr_fd_csa.v bcpr_fd_round.v bcpr_twiddle_rom.v bcpr_fd_ctable.v bcpr_fd_mac.v bcpr_fd_shift.v bcpr_fd_repack.v bcpr_fd_unpack.v bcpr_fd_spec.v bcpr_fd_pair.v bcpr_fd_mimo.v bcpr_fd_mimo_latency_formal.sv --top bcpr_fd_mimo_latency_formal
 slot_cover: read_slang --single-unit -D FORMAL -D SLOT_MODEL -D GAPLESS -D SMALL_LOG2_NFFT=8 --blackboxed-module bcpr_fd_ctable --blackboxed-module bcpr_fd_unpack --blackboxed-module bcpr_fd_mac --blackboxed-module bcpr_fd_shift --blackboxed-module bcpr_fd_repack --blackboxed-module bcpr_fd_spec -I . bcpr_defines_small.vh bcpr_ram_sp.v bcpr_fifo_pr.v bcpr_fd_csa.v bcpr_fd_round.v bcpr_twiddle_rom.v bcpr_fd_ctable.v bcpr_fd_mac.v bcpr_fd_shift.v bcpr_fd_repack.v bcpr_fd_unpack.v bcpr_fd_spec.v bcpr_fd_pair.v bcpr_fd_mimo.v bcpr_fd_mimo_latency_formal.sv --top bcpr_fd_mimo_latency_formal
 slot_full: read_slang --single-unit -D FORMAL -D CHECK_SLOT --blackboxed-module bcpr_fd_ctable --blackboxed-module bcpr_fd_unpack --blackboxed-module bcpr_fd_mac --blackboxed-module bcpr_fd_shift --blackboxed-module bcpr_fd_repack --blackboxed-module bcpr_fd_spec -I . bcpr_ram_sp.v bcpr_fifo_pr.v bcpr_fd_csa.v bcpr_fd_round.v bcpr_twiddle_rom.v bcpr_fd_ctable.v bcpr_fd_mac.v bcpr_fd_shift.v bcpr_fd_repack.v bcpr_fd_unpack.v bcpr_fd_spec.v bcpr_fd_pair.v bcpr_fd_mimo.v bcpr_fd_mimo_latency_formal.sv --top bcpr_fd_mimo_latency_formal
-slot_full_cover: read_slang --single-unit -D FORMAL -D SLOT_MODEL -D GAPLESS --blackboxed-module bcpr_fd_ctable --blackboxed-module bcpr_fd_unpack --blackboxed-module bcpr_fd_mac --blackboxed-module bcpr_fd_shift --blackboxed-module bcpr_fd_repack --blackboxed-module bcpr_fd_spec -I . bcpr_ram_sp.v bcpr_fifo_pr.v bcpr_fd_csa.v bcpr_fd_round.v bcpr_twiddle_rom.v bcpr_fd_ctable.v bcpr_fd_mac.v bcpr_fd_shift.v bcpr_fd_repack.v bcpr_fd_unpack.v bcpr_fd_spec.v bcpr_fd_pair.v bcpr_fd_mimo.v bcpr_fd_mimo_latency_formal.sv --top bcpr_fd_mimo_latency_formal
+slot_full_tight: read_slang --single-unit -D FORMAL -D SLOT_MODEL -D CHECK_SLOT_BOUND -D GAPLESS -G SLOT_LAT=151 --blackboxed-module bcpr_fd_ctable --blackboxed-module bcpr_fd_unpack --blackboxed-module bcpr_fd_mac --blackboxed-module bcpr_fd_shift --blackboxed-module bcpr_fd_repack --blackboxed-module bcpr_fd_spec -I . bcpr_ram_sp.v bcpr_fifo_pr.v bcpr_fd_csa.v bcpr_fd_round.v bcpr_twiddle_rom.v bcpr_fd_ctable.v bcpr_fd_mac.v bcpr_fd_shift.v bcpr_fd_repack.v bcpr_fd_unpack.v bcpr_fd_spec.v bcpr_fd_pair.v bcpr_fd_mimo.v bcpr_fd_mimo_latency_formal.sv --top bcpr_fd_mimo_latency_formal
 prep -flatten -top bcpr_fd_mimo_latency_formal
 delete t:*bcpr_fd_ctable* t:*bcpr_fd_unpack* t:*bcpr_fd_mac* t:*bcpr_fd_shift* t:*bcpr_fd_repack* t:*bcpr_fd_spec*
 setundef -undriven -anyseq

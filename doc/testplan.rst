@@ -486,10 +486,11 @@ pipeline and only the control decides when a beat leaves.
        k-induction, exactly 26 there)
    * - last bin to spectrum slot complete
      - at most 152
-     - ``latency_fd_mimo.issue`` (N = 32, depth 30, at most 11) and
-       ``latency_fd_mimo.done`` (k-induction, 15 more); the full-size figure
-       rests on gapless bins being the worst case and on the unit testbench,
-       which measures 152
+     - proved for any gaps in the bins, ``latency_fd_mimo.slot_full`` (full
+       size, k-induction, run by ``make formal-full`` since it takes about 20
+       minutes) and ``latency_fd_mimo.slot`` (N = 256, k-induction, at most
+       40 there); ``latency_fd_mimo.slot_full_tight`` fails with the bound at
+       151
    * - slot complete to first spectrum read
      - exactly 5
      - ``latency_waits.prove`` (full size, k-induction) for every slot of a
@@ -530,7 +531,9 @@ waits when slots complete at least 512 cycles apart. ``latency_waits.prove``
 proves this at full size. A slot that completes sooner after the previous one
 waits for the previous read to end. We argue, without a proof, that its first
 read still follows its last bin by at most 157 cycles. The bound therefore
-rests on the full-size pairing term and on that argument.
+rests on that argument, on the bounded depths above, and on a full-size
+pairing proof that ``make formal-full`` runs by hand rather than
+``make formal``.
 
 The proved terms, their harnesses and checkers:
 
@@ -551,9 +554,16 @@ The proved terms, their harnesses and checkers:
        input gaps
      - ``a_bin_latency`` in ``dv/bind/bcpr_fft_checker.sv`` (552 at LANES 4,
        2,088 at LANES 1)
+   * - ``latency_fd_mimo.slot``, ``latency_fd_mimo.slot_full``
+     - every segment's ``spec_done`` at most N / 16 + 24 cycles after its
+       last bin (40 at N = 256, 152 at full size), any gaps in the bins, with
+       the arithmetic blocks left out; with gapless bins
+       ``latency_fd_mimo.slot_cover`` reaches 40 and
+       ``latency_fd_mimo.slot_full_tight`` exceeds 151
+     - none
    * - ``latency_fd_mimo.issue``, ``latency_fd_mimo.done``
-     - last pair issued within 11 cycles of the last bin, ``spec_done``
-       exactly 15 cycles later
+     - at N = 32, last pair issued within 11 cycles of the last bin,
+       ``spec_done`` exactly 15 cycles later
      - none
    * - ``latency_theta.bmc``
      - slot complete to first spectrum read within 5, first read to first

@@ -21,15 +21,23 @@ FORMAL_JOBS := \
   latency_waits.feed \
   latency_waits.prove latency_waits.prove_small
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_JOBS))
+# The full-size pairing proof takes about 20 minutes on one core, so it runs
+# by hand with make formal-full and not in CI.
+FORMAL_FULL_JOBS := latency_fd_mimo.slot_full
+FORMAL_TIMEOUT ?= 600
+
+.PHONY: formal formal-full $(addprefix formal-,$(FORMAL_JOBS) $(FORMAL_FULL_JOBS))
 
 formal: $(addprefix formal-,$(FORMAL_JOBS))
+
+formal-full:
+	@$(MAKE) -s formal-latency_fd_mimo.slot_full FORMAL_TIMEOUT=2400
 
 # Every task must end in PASS, except a failure listed with its reason in
 # formal/known_issues.txt, which is reported as KNOWN. A bounded task reports the depth from its
 # .sby file, and an undecided induction or an unreached cover fails like a
 # counterexample does.
-$(addprefix formal-,$(FORMAL_JOBS)): formal-%:
+$(addprefix formal-,$(FORMAL_JOBS) $(FORMAL_FULL_JOBS)): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@job=$*; file=$${job%%.*}; task=$${job#*.}; \
 	  dir=$(FORMAL_BUILD)/$${file}_$${task}; \
@@ -40,7 +48,7 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 	    prove) scope="unbounded, k-induction" ;; \
 	    *) scope="covers within depth $$depth" ;; \
 	  esac; \
-	  if (cd formal && timeout 600 sby -f -d $$dir $$file.sby $$task) > $$dir.log 2>&1; then \
+	  if (cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $$dir $$file.sby $$task) > $$dir.log 2>&1; then \
 	    echo "formal $$file $$task: PASS, $$scope"; \
 	  else \
 	    grep -E "failed assertion|unreached cover|DONE" $$dir.log | sed 's/^/  /'; \

@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Runs the reference-model self-checks and every unit testbench; any failure fails the run
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 export BUILD=${BUILD:-build}

@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Builds the top-level testbench and the RTL under Verilator with line, branch and cover-point coverage
-# Usage: dv/verilator/build.sh LANES DIR
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 lanes=$1

@@ -1,10 +1,9 @@
 #!/usr/bin/env bash
-# Line, branch and cover-point coverage of the RTL under Verilator, merged over the top-level list and unit testbenches
-# Usage: dv/verilator/coverage.sh [TEST[,TEST]]; with tests named, the figures are printed but not judged
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 build=build/coverage
+# With tests named, the figures are printed but not judged
 selection=()
 [ $# -gt 0 ] && [ -n "$1" ] && selection=(--test "$1")
 # The Verilator builds are kept, the data of earlier runs is not

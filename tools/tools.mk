@@ -139,11 +139,22 @@ pnr-check:
 	@$(PYTHON) pnr/check_layout.py $(PNR_DIR)/flow $(PNR_UNIT) > $(PNR_DIR)/signoff.txt; \
 	  status=$$?; cat $(PNR_DIR)/signoff.txt; exit $$status
 
-# The routed netlist against the RTL, with a wall-clock budget in seconds
+# The routed netlist against the RTL, with a wall-clock budget in seconds.
+# The units named by PNR_EQ_OPEN in pnr/config.mk are proved by the open
+# tools (pnr/equivalence.sh), because eqcheck gave no answer on them; the
+# others by eqcheck. Naming a unit on the command line, for example
+# make pnr-eq PNR_UNIT=bcpr_regs PNR_EQ_OPEN=bcpr_regs, runs the open proof
+# on any unit.
 EQ_BUDGET_S ?= 3600
+PNR_EQ_OPEN ?= $(shell sed -n 's/^PNR_EQ_OPEN *= *//p' pnr/config.mk)
 pnr-eq:
+ifneq ($(filter $(PNR_UNIT),$(PNR_EQ_OPEN)),)
+	@EQ_BUDGET_S=$(EQ_BUDGET_S) pnr/equivalence.sh $(CURDIR) $(ASAP7_DIR) $(PNR_UNIT) \
+	  $(PNR_DIR)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v $(PNR_DIR)/equivalence
+else
 	@EQ_BUDGET_S=$(EQ_BUDGET_S) tools/pnr/equivalence.sh $(CURDIR) $(ASAP7_DIR) $(PNR_UNIT) $(PNR_DIR)/synth \
 	  $(PNR_DIR)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v $(PNR_DIR)/equivalence
+endif
 
 # Every unit in turn; a unit that fails does not stop the others
 pnr-all:

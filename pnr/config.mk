@@ -44,6 +44,13 @@ export NUM_CORES ?= 4
 PNR_KEEP_LOGIC = bcpr_theta bcpr_int_fft
 export SKIP_PIN_SWAP = $(if $(filter $(PNR_UNIT),$(PNR_KEEP_LOGIC)),1,0)
 
+# EQUIVALENCE
+# These units are proved equal to their RTL by yosys and ABC
+# (pnr/equivalence.sh), because the checker of the other units gave no
+# answer on them within an hour. The Makefile reads this one line as it
+# stands, so it must stay on one line.
+PNR_EQ_OPEN = bcpr_theta
+
 # HOOKS
 export POST_CTS_TCL = $(PNR_REPO)/pnr/post_cts.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_REPO)/pnr/signoff.tcl

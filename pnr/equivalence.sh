@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# Sequential equivalence of one LANES 1 unit's netlist with its RTL, by yosys and ABC
-# Usage: pnr/equivalence.sh REPO PLATFORM UNIT NETLIST WORK_DIR
+# Sequential equivalence of one LANES 1 unit's netlist with its RTL, or with
+# an earlier netlist of the unit, by yosys and ABC
+# Usage: pnr/equivalence.sh REPO PLATFORM UNIT NETLIST WORK_DIR [REFERENCE_NETLIST]
 # Only "Networks are equivalent" from ABC passes. A difference, an undecided
 # proof, an error or the end of the wall-clock budget (EQ_BUDGET_S seconds,
 # 3600 unless set) fails.
@@ -10,6 +11,7 @@ platform=$2
 unit=$3
 netlist=$(realpath "$4")
 work=$5
+reference=${6:-}
 budget=${EQ_BUDGET_S:-3600}
 
 rm -rf "$work"
@@ -58,8 +60,15 @@ run_step() {
 # SIDES
 # The RTL and the netlist are read apart and written as AIGER files, so
 # that no run holds both designs before they are reduced to gates.
-EQ_STEP=rtl run_step rtl yosys -c "$here/equivalence.tcl"
-EQ_STEP=netlist run_step netlist yosys -c "$here/equivalence.tcl"
+if [ -n "$reference" ]; then
+  EQ_STEP=netlist EQ_SIDE=gold EQ_NETLIST=$(realpath "$reference") \
+    run_step reference yosys -c "$here/equivalence.tcl"
+  against="the netlist $reference"
+else
+  EQ_STEP=rtl run_step reference yosys -c "$here/equivalence.tcl"
+  against="the RTL"
+fi
+EQ_STEP=netlist EQ_SIDE=gate run_step netlist yosys -c "$here/equivalence.tcl"
 
 # PROOF
 # ABC pairs the inputs and outputs of the two files by name.
@@ -67,7 +76,7 @@ run_step proof yosys-abc -c "read_aiger $work/gold.aig; print_stats; read_aiger 
 
 elapsed=$(($(date +%s) - start))
 peak=0
-for step in rtl netlist proof; do
+for step in reference netlist proof; do
   kb=$(sed -n 's/^\s*Maximum resident set size (kbytes): //p' "$work/$step.time")
   if [ "$kb" -gt "$peak" ]; then
     peak=$kb
@@ -80,7 +89,7 @@ done
 
 grep -E "i/o =|Networks are|asserted in frame" "$work/proof.log" | sed 's/\x1b\[[0-9;]*m//g'
 if grep -q "^Networks are equivalent\." "$work/proof.log"; then
-  echo "equivalence of $unit: equal in every cycle from the all-zero start, for every input sequence, rst_n included, with the macros cut at their pins ($elapsed s, peak $((peak / 1024)) MB)"
+  echo "equivalence of $unit with $against: equal in every cycle from the all-zero start, for every input sequence, rst_n included, with the macros cut at their pins ($elapsed s, peak $((peak / 1024)) MB)"
   exit 0
 fi
 if grep -q "Networks are NOT EQUIVALENT\|Networks are not equivalent" "$work/proof.log"; then

@@ -84,7 +84,7 @@ switch $step {
     yosys proc
     yosys flatten -noscopeinfo
     yosys opt_clean
-    to_gates gate -anyseq
+    to_gates $::env(EQ_SIDE) -anyseq
   }
   default {
     error "unknown step $step"

@@ -140,20 +140,29 @@ pnr-check:
 	  status=$$?; cat $(PNR_DIR)/signoff.txt; exit $$status
 
 # The routed netlist against the RTL, with a wall-clock budget in seconds.
-# The units named by PNR_EQ_OPEN in pnr/config.mk are proved by the open
-# tools (pnr/equivalence.sh), because eqcheck gave no answer on them; the
-# others by eqcheck. Naming a unit on the command line, for example
-# make pnr-eq PNR_UNIT=bcpr_regs PNR_EQ_OPEN=bcpr_regs, runs the open proof
-# on any unit.
+# A unit named by PNR_EQ_VIA_SYNTH in pnr/config.mk is proved in two links
+# within the one budget: the routed netlist against the synthesized one by
+# yosys and ABC (pnr/equivalence.sh), then the synthesized netlist against
+# the RTL by eqcheck with the synthesis stages as hints. Both links must
+# pass. Naming a unit on the command line, for example
+# make pnr-eq PNR_UNIT=bcpr_regs PNR_EQ_VIA_SYNTH=bcpr_regs, runs the two
+# links on any unit.
 EQ_BUDGET_S ?= 3600
-PNR_EQ_OPEN ?= $(shell sed -n 's/^PNR_EQ_OPEN *= *//p' pnr/config.mk)
+PNR_EQ_VIA_SYNTH ?= $(shell sed -n 's/^PNR_EQ_VIA_SYNTH *= *//p' pnr/config.mk)
+PNR_FINAL = $(PNR_DIR)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v
 pnr-eq:
-ifneq ($(filter $(PNR_UNIT),$(PNR_EQ_OPEN)),)
-	@EQ_BUDGET_S=$(EQ_BUDGET_S) pnr/equivalence.sh $(CURDIR) $(ASAP7_DIR) $(PNR_UNIT) \
-	  $(PNR_DIR)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v $(PNR_DIR)/equivalence
+ifneq ($(filter $(PNR_UNIT),$(PNR_EQ_VIA_SYNTH)),)
+	@start=$$(date +%s); \
+	  EQ_BUDGET_S=$(EQ_BUDGET_S) pnr/equivalence.sh $(CURDIR) $(ASAP7_DIR) $(PNR_UNIT) $(PNR_FINAL) \
+	    $(PNR_DIR)/equivalence_layout $(PNR_DIR)/synth/$(PNR_UNIT).v || exit 1; \
+	  left=$$(( $(EQ_BUDGET_S) - $$(date +%s) + start )); \
+	  if [ $$left -lt 60 ]; then echo "equivalence of $(PNR_UNIT) FAILED, no budget left for the RTL link"; exit 1; fi; \
+	  EQ_BUDGET_S=$$left tools/pnr/equivalence.sh $(CURDIR) $(ASAP7_DIR) $(PNR_UNIT) $(PNR_DIR)/synth \
+	    $(PNR_DIR)/synth/$(PNR_UNIT).v $(PNR_DIR)/equivalence || exit 1; \
+	  echo "equivalence of $(PNR_UNIT): routed netlist equal to the RTL through the synthesized netlist ($$(( $$(date +%s) - start )) s)"
 else
 	@EQ_BUDGET_S=$(EQ_BUDGET_S) tools/pnr/equivalence.sh $(CURDIR) $(ASAP7_DIR) $(PNR_UNIT) $(PNR_DIR)/synth \
-	  $(PNR_DIR)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v $(PNR_DIR)/equivalence
+	  $(PNR_FINAL) $(PNR_DIR)/equivalence
 endif
 
 # Every unit in turn; a unit that fails does not stop the others

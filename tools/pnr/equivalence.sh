@@ -3,7 +3,8 @@
 # Usage: tools/pnr/equivalence.sh REPO PLATFORM UNIT SYNTH_DIR NETLIST WORK_DIR
 # The synthesis folder holds the inner stages that guide the check. Only an
 # equivalent verdict (exit 0) passes; no answer (exit 2) is a failure.
-# EQ_BUDGET_S sets the wall-clock budget of the check in seconds (3600).
+# EQ_BUDGET_S sets the wall-clock budget of the check in seconds (3600),
+# EQ_MEM_GB its memory budget and EQ_THREADS its threads, where given.
 set -euo pipefail
 repo=$1
 platform=$2
@@ -69,6 +70,12 @@ fi
   fi
   echo "hints: ['in/stages']"
   echo "budget_wall_s: ${EQ_BUDGET_S:-3600}"
+  if [ -n "${EQ_MEM_GB:-}" ]; then
+    echo "budget_rss_gb: $EQ_MEM_GB"
+  fi
+  if [ -n "${EQ_THREADS:-}" ]; then
+    echo "threads: $EQ_THREADS"
+  fi
   echo "report_json: 'report.json'"
 } > "$work/job.yaml"
 

@@ -45,11 +45,12 @@ PNR_KEEP_LOGIC = bcpr_theta bcpr_int_fft
 export SKIP_PIN_SWAP = $(if $(filter $(PNR_UNIT),$(PNR_KEEP_LOGIC)),1,0)
 
 # EQUIVALENCE
-# These units are proved equal to their RTL by yosys and ABC
-# (pnr/equivalence.sh), because the checker of the other units gave no
-# answer on them within an hour. The Makefile reads this one line as it
-# stands, so it must stay on one line.
-PNR_EQ_OPEN = bcpr_theta
+# These units are proved in two links. The routed netlist is proved equal
+# to the synthesized one by yosys and ABC (pnr/equivalence.sh), and the
+# synthesized netlist equal to the RTL by the checker of the other units,
+# which gave no answer on the routed netlist within an hour. The Makefile
+# reads this one line as it stands, so it must stay on one line.
+PNR_EQ_VIA_SYNTH = bcpr_theta
 
 # HOOKS
 export POST_CTS_TCL = $(PNR_REPO)/pnr/post_cts.tcl

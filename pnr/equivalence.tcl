@@ -1,4 +1,4 @@
-# Run by yosys -c; the shell wrapper sets the environment
+# Run by yosys -c from pnr/equivalence.sh, which sets the environment
 set step $::env(EQ_STEP)
 set repo $::env(EQ_REPO)
 set unit $::env(EQ_UNIT)

@@ -1,8 +1,3 @@
-# Timing of the linked block netlist at the slow corner
-# Arguments: repository folder, ASAP7 platform folder, folder of the part
-# runs, top module, then the parts, each a folder of that name below the
-# part folder with the netlist, summary.txt and, where the part holds black
-# boxes, boxes.txt
 set repo [lindex $argv 0]
 set platform [lindex $argv 1]
 set parts_dir [lindex $argv 2]

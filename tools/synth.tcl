@@ -1,10 +1,3 @@
-# Synthesis of the block or one unit at the slow corner
-# Arguments: repository folder, ASAP7 platform folder, output folder, top
-# module, effort, a list of parameter overrides as NAME=VALUE and a list of
-# submodules that stay black boxes, each synthesized by a run of its own, 1 to
-# keep the inner stages that guide the equivalence checker, 1 for a submodule
-# synthesized apart from its unit, and 1 for a netlist that is linked into the
-# LANES 4 block and timed as written
 set repo [lindex $argv 0]
 set platform [lindex $argv 1]
 set out [lindex $argv 2]

@@ -1,5 +1,3 @@
-# Tool bindings for the make targets; everything that names the team's tools lives here
-
 SIM := tools/sim
 SYNTH_TOOL := gatesyn
 ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7

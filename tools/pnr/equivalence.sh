@@ -1,10 +1,4 @@
 #!/usr/bin/env bash
-# Equivalence of one LANES 1 unit's netlist with its RTL, by eqcheck
-# Usage: tools/pnr/equivalence.sh REPO PLATFORM UNIT SYNTH_DIR NETLIST WORK_DIR
-# The synthesis folder holds the inner stages that guide the check. Only an
-# equivalent verdict (exit 0) passes; no answer (exit 2) is a failure.
-# EQ_BUDGET_S sets the wall-clock budget of the check in seconds (3600),
-# EQ_MEM_GB its memory budget and EQ_THREADS its threads, where given.
 set -euo pipefail
 repo=$1
 platform=$2

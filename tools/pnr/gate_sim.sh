@@ -1,9 +1,4 @@
 #!/usr/bin/env bash
-# One top-level test on the synthesized LANES 1 netlist, by Poppy from X
-# Usage: tools/pnr/gate_sim.sh REPO PLATFORM NETLIST_DIR TEST WORK_DIR
-# NETLIST_DIR holds one folder a unit, UNIT/synth/UNIT.v, and bcpr_top/synth
-# with the top whose units are black boxes. TEST names a LANES 1 line of
-# dv/tests/tests.txt. Every register starts at X (no random start values).
 set -euo pipefail
 repo=$1
 platform=$2
@@ -66,6 +61,7 @@ grep -v '^dv/bind/' dv/tb/tb.f > "$work/tb.f"
 sed -i '/^dv\/tb\/tb_top.sv$/i dv/bind/bcpr_top_checker.sv' "$work/tb.f"
 
 # SIMULATION
+# Every register starts at X, with no random start values.
 status=0
 # shellcheck disable=SC2086
 poppy sim --error-exit 1 -nospecify --seed "$seed" --top tb_top -D TB_LANES=1 +incdir+rtl \

@@ -1,10 +1,4 @@
 #!/usr/bin/env bash
-# Sequential equivalence of one LANES 1 unit's netlist with its RTL, or with
-# an earlier netlist of the unit, by yosys and ABC
-# Usage: pnr/equivalence.sh REPO PLATFORM UNIT NETLIST WORK_DIR [REFERENCE_NETLIST]
-# Only "Networks are equivalent" from ABC passes. A difference, an undecided
-# proof, an error or the end of the wall-clock budget (EQ_BUDGET_S seconds,
-# 3600 unless set) fails.
 set -uo pipefail
 repo=$(realpath "$1")
 platform=$2

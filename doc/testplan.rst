@@ -487,7 +487,7 @@ pipeline and only the control decides when a beat leaves.
    * - last bin to spectrum slot complete
      - at most 152
      - proved for any gaps in the bins, ``latency_fd_mimo.slot_full`` (full
-       size, k-induction, run by ``make formal-full`` since it takes about 20
+       size, k-induction, run by ``make formal-full`` since it takes 15 to 20
        minutes) and ``latency_fd_mimo.slot`` (N = 256, k-induction, at most
        40 there); ``latency_fd_mimo.slot_full_tight`` fails with the bound at
        151

@@ -21,7 +21,7 @@ FORMAL_JOBS := \
   latency_waits.feed \
   latency_waits.prove latency_waits.prove_small
 
-# The full-size pairing proof takes about 20 minutes on one core, so it runs
+# The full-size pairing proof takes 15 to 20 minutes on one core, so it runs
 # by hand with make formal-full and not in CI.
 FORMAL_FULL_JOBS := latency_fd_mimo.slot_full
 FORMAL_TIMEOUT ?= 600

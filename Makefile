@@ -1,45 +1,48 @@
-# Top-level targets. The tool bindings live in tools/tools.mk.
+# Top-level targets. The tool bindings live in tools/tools.mk, and the
+# recipes of each block in its own fragment, dv/<block>/<block>.mk.
 
 PYTHON ?= python3
 JOBS ?=
 TEST ?=
 SEED ?=
+BUILD ?= build
+
+# BLOCKS
+# BLOCK=NAME runs the checks on one block, and with no BLOCK they run on
+# every block of BLOCKS. A test named without a block is a test of the CPR
+# slice, so make test TEST=wiener_p16 SEED=7 runs one CPR test. A new block
+# adds its name here and its fragment dv/<block>/<block>.mk.
+BLOCKS := bcpr
+BLOCK ?=
+ifneq ($(filter-out $(BLOCKS),$(BLOCK)),)
+$(error BLOCK=$(BLOCK) is not one of $(BLOCKS))
+endif
+CHECK_BLOCKS := $(if $(BLOCK),$(BLOCK),$(BLOCKS))
+TEST_BLOCKS := $(if $(BLOCK),$(BLOCK),$(if $(TEST),bcpr,$(BLOCKS)))
 
 -include tools/tools.mk
+include $(foreach block,$(BLOCKS),dv/$(block)/$(block).mk)
 include formal/formal.mk
 
 .PHONY: test test-units test-top lint coverage mutants
 
 # TESTS
-# make test runs the model self-checks, every unit testbench and the whole
-# top-level list in dv/tests/tests.txt; TEST=NAME and SEED=N pick one
-# top-level test. The number of simulations at a time follows the machine
-# unless JOBS is given.
+# make test runs each block's unit testbenches and top-level list; TEST=NAME
+# and SEED=N pick one top-level test. The number of simulations at a time
+# follows the machine unless JOBS is given.
 ifeq ($(TEST),)
 test: test-units test-top
 else
 test: test-top
 endif
 
-test-units:
-	bash dv/scripts/run_units.sh
+test-units: $(addprefix test-units-,$(TEST_BLOCKS))
 
-test-top:
-	$(PYTHON) dv/scripts/run_tests.py $(if $(JOBS),--jobs $(JOBS)) $(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED))
+test-top: $(addprefix test-top-,$(TEST_BLOCKS))
 
-# MUTANTS
-# Every row of dv/mutants/mutants.tsv whose unit is listed in
-# dv/mutants/units.txt is applied to a copy of the tree and run against its test.
-mutants:
-	$(PYTHON) dv/mutants/run.py
+# MUTANTS, LINT AND COVERAGE
+mutants: $(addprefix mutants-,$(CHECK_BLOCKS))
 
-# LINT OF THE RTL FILE LIST, BOTH BUILDS
-lint:
-	bash dv/scripts/lint.sh
+lint: $(addprefix lint-,$(CHECK_BLOCKS))
 
-# LINE AND BRANCH COVERAGE WITH VERILATOR
-# The top-level list at LANES 1 and the unit testbenches of the LANES 4
-# units; fails under 90 percent of lines or branches or on a missed cover
-# point of the test plan. TEST=NAME runs one top-level test and only prints.
-coverage:
-	bash dv/verilator/coverage.sh $(TEST)
+coverage: $(addprefix coverage-,$(TEST_BLOCKS))

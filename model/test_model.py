@@ -15,8 +15,8 @@ import numpy as np  # noqa: E402
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
-for unit in ("fft", "theta", "wiener"):
-    sys.path.insert(0, os.path.join(os.path.dirname(HERE), "dv", "unit", unit))
+for block, unit in (("shared", "fft"), ("bcpr", "theta"), ("bcpr", "wiener")):
+    sys.path.insert(0, os.path.join(os.path.dirname(HERE), "dv", block, "unit", unit))
 
 import bcpr_model as bm  # noqa: E402
 import fft_model  # noqa: E402
@@ -144,8 +144,9 @@ def test_twiddles_are_not_near_ties():
 # MODEL AGAINST THE UNIT REFERENCES
 #
 # The unit testbenches check the FFT, theta and Wiener units against their own
-# references in dv/unit; these tests hold the whole-slice model bit-exact to
-# them, so both follow one reading of the specification.
+# references in dv/shared/unit and dv/bcpr/unit; these tests hold the
+# whole-slice model bit-exact to them, so both follow one reading of the
+# specification.
 
 
 

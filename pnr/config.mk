@@ -4,7 +4,7 @@ export PLATFORM    = asap7
 export DESIGN_NAME = $(PNR_UNIT)
 
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
-export SDC_FILE = $(PNR_REPO)/syn/bcpr.sdc
+export SDC_FILE = $(PNR_REPO)/syn/bcpr/bcpr.sdc
 
 # MACROS
 # Arrays over 4,096 bits are on the one-port fakeram macros. Their Liberty

@@ -39,7 +39,7 @@ switch $step {
   rtl {
     # RTL
     read_macros
-    set read_args [list -D BCPR_MACROS=1 --top $unit -f rtl/bcpr.f]
+    set read_args [list -D BCPR_MACROS=1 --top $unit -f rtl/bcpr/bcpr.f]
     foreach override $::env(EQ_PARAMS) {
       lappend read_args -G $override
     }

@@ -1,27 +1,0 @@
-`verilator_config
-// Lint waivers for rtl/bcpr.f. Each waiver names the file and the signal and
-// carries its reason on the line above.
-
-// PPROT is a port of the APB4 slave that the specification ignores
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bcpr_top.v" -match "*'s_apb_pprot'*"
-
-// theta still drives y_last, which bcpr_pilot no longer reads; it ends a y stream from the descriptor's LAST
-lint_off -rule PINCONNECTEMPTY -file "*rtl/bcpr_top.v" -match "*'y_last'*"
-
-// the Wiener bank still drives z_lane_en, which bcpr_out no longer reads; it realigns lanes from START
-lint_off -rule PINCONNECTEMPTY -file "*rtl/bcpr_top.v" -match "*'z_lane_en'*"
-
-// the descriptor travels whole with the window; bcpr_out reads START and BANK only
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bcpr_out.v" -match "*'z_desc'*"
-
-// only the lane bits of START select the realignment, and none at LANES 1
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bcpr_out.v" -match "*'desc_start'*"
-
-// the credit counter bounds the output FIFO, so its count feeds the FIFO checker only
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bcpr_out.v" -match "*'fifo_count'*"
-
-// the credit counter bounds the output FIFO, so its full flag feeds the FIFO checker only
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bcpr_out.v" -match "*'fifo_full'*"
-
-// the descriptor travels whole with the intensities; the capture reads ABORTED only
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bcpr_capture.v" -match "*'int_desc'*"

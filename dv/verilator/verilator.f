@@ -1,5 +1,0 @@
-// Options for building the top-level testbench under Verilator
-+incdir+rtl
---timescale 1ns/1ps
---x-assign unique
---x-initial unique

@@ -1,47 +1,0 @@
-# Fixed fft_in to bin latency of the intensity FFT unit at LANES 4. The
-# transform is cut to 32 points, which keeps the 2,048-point stage structure
-# (a full radix-2^3 group with its W8 and twiddle stages, then a group of two
-# stages inside the beat), so a block is 8 beats and the latency 26 cycles.
-# The bin data takes no part, so only the control remains. The last bin
-# leaves exactly 26 cycles after every block's last beat, for any gaps in the
-# input, proved by k-induction with the block positions of the stages tied
-# along the chain. At 2,048 points the same stages give 552 cycles.
-[tasks]
-prove
-cover
-
-[options]
-prove: mode prove
-prove: depth 30
-cover: mode cover
-cover: depth 40
-
-[engines]
-smtbmc yices
-
-[script]
-read_slang --single-unit -D FORMAL -D SMALL_LOG2_NFFT=5 -I . bcpr_defines_small.vh bcpr_ram_sp.v bcpr_fifo_pr.v bcpr_fft_round.v bcpr_fft_delay.v bcpr_fft_dif_ctrl.v bcpr_twiddle_rom.v bcpr_cmul3.v bcpr_fft_dif_w8.v bcpr_fft_dif_twiddle.v bcpr_fft_dif_stage.v bcpr_fft_beat_stage.v bcpr_fft_fwd.v bcpr_int_fft.v bcpr_int_fft_formal.sv --top bcpr_int_fft_formal
-prep -flatten -top bcpr_int_fft_formal
-memory_map
-opt_clean
-setundef -undriven -anyseq
-opt -fast
-opt_clean
-
-[files]
-../rtl/bcpr_defines.vh
-bcpr_defines_small.vh
-../rtl/bcpr_ram_sp.v
-../rtl/bcpr_fifo_pr.v
-../rtl/bcpr_fft_round.v
-../rtl/bcpr_fft_delay.v
-../rtl/bcpr_fft_dif_ctrl.v
-../rtl/bcpr_twiddle_rom.v
-../rtl/bcpr_cmul3.v
-../rtl/bcpr_fft_dif_w8.v
-../rtl/bcpr_fft_dif_twiddle.v
-../rtl/bcpr_fft_dif_stage.v
-../rtl/bcpr_fft_beat_stage.v
-../rtl/bcpr_fft_fwd.v
-../rtl/bcpr_int_fft.v
-bcpr_int_fft_formal.sv

@@ -1,24 +1,0 @@
-[tasks]
-prove
-cover
-
-[options]
-prove: mode prove
-prove: depth 12
-cover: mode cover
-cover: depth 24
-
-[engines]
-smtbmc yices
-
-[script]
-prove: read_slang -D FORMAL -I . bcpr_ram_sp.v bcpr_capture.v bcpr_regs.v bcpr_regs_formal.sv --top bcpr_regs_formal
-cover: read_slang -D FORMAL -I . bcpr_ram_sp.v bcpr_capture.v bcpr_regs.v bcpr_regs_formal.sv --top bcpr_regs_formal
-prep -top bcpr_regs_formal
-
-[files]
-../rtl/bcpr_defines.vh
-../rtl/bcpr_ram_sp.v
-../rtl/bcpr_capture.v
-../rtl/bcpr_regs.v
-bcpr_regs_formal.sv

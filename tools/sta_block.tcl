@@ -91,8 +91,8 @@ read_rtl -top $top $netlists
 link_design -as_written $top
 
 # CONSTRAINTS
-read_sdc $repo/syn/bcpr.sdc
-read_sdc $repo/syn/bcpr_synth.sdc
+read_sdc $repo/syn/bcpr/bcpr.sdc
+read_sdc $repo/syn/bcpr/bcpr_synth.sdc
 
 # REPORTS
 set out $parts_dir/block

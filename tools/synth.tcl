@@ -13,16 +13,24 @@ source [file dirname [info script]]/libraries.tcl
 # SOURCES
 # The whole file list is read, and the top picks the unit with its submodules.
 set files {}
-set list_file [open $repo/rtl/bcpr.f]
+set folders {}
+set list_file [open $repo/rtl/bcpr/bcpr.f]
 foreach line [split [read $list_file] "\n"] {
   set line [string trim $line]
-  if {$line eq "" || [string match "+incdir+*" $line] || [string match "#*" $line]} {
+  if {[string match "+incdir+*" $line]} {
+    lappend folders $repo/[string range $line 8 end]
+    continue
+  }
+  if {$line eq "" || [string match "#*" $line]} {
     continue
   }
   lappend files $repo/$line
 }
 close $list_file
-set read_args [list -top $top -include $repo/rtl -define BCPR_MACROS=1]
+set read_args [list -top $top -define BCPR_MACROS=1]
+foreach folder $folders {
+  lappend read_args -include $folder
+}
 foreach override $overrides {
   lappend read_args -parameter $override
 }
@@ -34,16 +42,16 @@ set_design_rules -same_polarity
 
 # CONSTRAINTS
 # The block's own files: the unit's ports take the block's port budgets.
-read_sdc $repo/syn/bcpr.sdc
-read_sdc $repo/syn/bcpr_synth.sdc
+read_sdc $repo/syn/bcpr/bcpr.sdc
+read_sdc $repo/syn/bcpr/bcpr_synth.sdc
 if {$linked} {
-  read_sdc $repo/syn/bcpr_link.sdc
+  read_sdc $repo/syn/bcpr/bcpr_link.sdc
 }
 
 # A unit synthesized in parts gives each part its boundary with the others:
 # the submodules synthesized apart, and the rest of the unit around them.
-if {($apart || [llength $boxes] > 0) && [file exists $repo/syn/$top.sdc]} {
-  read_sdc $repo/syn/$top.sdc
+if {($apart || [llength $boxes] > 0) && [file exists $repo/syn/bcpr/$top.sdc]} {
+  read_sdc $repo/syn/bcpr/$top.sdc
 }
 
 # SETTINGS

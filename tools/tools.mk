@@ -3,19 +3,25 @@ SYNTH_TOOL := gatesyn
 ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
 BUILD ?= build
 
-.PHONY: elab synth synth-parts synth-link synth-top synth-unit
+.PHONY: elab $(addprefix elab-,$(BLOCKS)) synth synth-parts synth-link synth-top synth-unit
 
 # ELABORATION CHECK
-# Both builds are read whole; latches, combinational loops, undriven and
-# multiply driven nets are refused.
-elab:
-	@mkdir -p $(BUILD)/elab
-	@set -e; for lanes in 4 1; do \
-	  echo "elab LANES=$$lanes"; \
-	  $(SYNTH_TOOL) lint --top bcpr_top -G LANES=$$lanes --rules chip --no-latches \
-	    -f rtl/bcpr.f > $(BUILD)/elab/lanes$$lanes.log 2>&1 \
-	    || { cat $(BUILD)/elab/lanes$$lanes.log; echo "elab LANES=$$lanes FAILED"; exit 1; }; \
-	  echo "elab LANES=$$lanes clean"; \
+# Every build of a block is read whole; latches, combinational loops,
+# undriven and multiply driven nets are refused. A block's fragment names
+# its top (ELAB_TOP_<block>), its file list (ELAB_LIST_<block>) and its
+# builds (ELAB_BUILDS_<block>), one word per build with the parameters
+# joined by commas.
+elab: $(addprefix elab-,$(CHECK_BLOCKS))
+
+$(addprefix elab-,$(BLOCKS)): elab-%:
+	@mkdir -p $(BUILD)/elab/$*
+	@set -e; for build in $(ELAB_BUILDS_$*); do \
+	  echo "elab $* $$build"; \
+	  log=$(BUILD)/elab/$*/$$(echo $$build | tr ',=' '__').log; \
+	  $(SYNTH_TOOL) lint --top $(ELAB_TOP_$*) -G $$(echo $$build | sed 's/,/ -G /g') --rules chip --no-latches \
+	    -f $(ELAB_LIST_$*) > $$log 2>&1 \
+	    || { cat $$log; echo "elab $* $$build FAILED"; exit 1; }; \
+	  echo "elab $* $$build clean"; \
 	done
 
 # FULL-SIZE SYNTHESIS

@@ -32,8 +32,8 @@ lib_args=()
 for lib in "${libs[@]}"; do
   lib_args+=(--lib "$lib")
 done
-(cd "$repo" && gatesyn ref --top "$unit" "${lib_args[@]}" -I rtl -D BCPR_MACROS=1 -G LANES=1 \
-  -f rtl/bcpr.f -o "$work/in/ref.v" --findings "$work/in/ref.findings") > "$work/ref.log" 2>&1
+(cd "$repo" && gatesyn ref --top "$unit" "${lib_args[@]}" -I rtl/shared -I rtl/bcpr -D BCPR_MACROS=1 -G LANES=1 \
+  -f rtl/bcpr/bcpr.f -o "$work/in/ref.v" --findings "$work/in/ref.findings") > "$work/ref.log" 2>&1
 
 # JOB
 # A register copy that synthesis made can power up unlike its original, a

@@ -13,10 +13,10 @@ mkdir -p "$work"
 work=$(realpath "$work")
 
 # TEST LINE
-line=$(sed 's/#.*//' dv/tests/tests.txt | awk -F'|' -v name="$test_name" \
+line=$(sed 's/#.*//' dv/bcpr/tests/tests.txt | awk -F'|' -v name="$test_name" \
   '{ line = $0; gsub(/ /, "", $1); gsub(/ /, "", $2) } $1 == name && $2 == 1 { print line; exit }')
 if [ -z "$line" ]; then
-  echo "gate-level test $test_name FAILED: no LANES 1 test of that name in dv/tests/tests.txt"
+  echo "gate-level test $test_name FAILED: no LANES 1 test of that name in dv/bcpr/tests/tests.txt"
   exit 1
 fi
 seed=$(echo "$line" | awk -F'|' '{ gsub(/ /, "", $3); print $3 }')
@@ -33,7 +33,7 @@ if [ "$kind" = "gen" ]; then
     python3 model/bcpr_model.py --case "$case_dir" >> "$work/case.log" 2>&1
   fi
 else
-  python3 dv/scripts/mk_case.py --scenario "dv/tests/cases/$options.txt" --seed "$seed" \
+  python3 dv/bcpr/scripts/mk_case.py --scenario "dv/bcpr/tests/cases/$options.txt" --seed "$seed" \
     --out "$case_dir" > "$work/case.log" 2>&1
 fi
 
@@ -50,21 +50,21 @@ cells=()
 for kind_file in "$platform"/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v "$platform/verilog/stdcell/empty.v"; do
   cells+=(-v "$kind_file")
 done
-for model in dv/models/fakeram7_*.v; do
+for model in dv/shared/models/fakeram7_*.v; do
   cells+=(-v "$model")
 done
 
 # TESTBENCH
 # The unit checkers bind to the units' RTL, which the netlist does not hold,
 # so only the top's checker is kept.
-grep -v '^dv/bind/' dv/tb/tb.f > "$work/tb.f"
-sed -i '/^dv\/tb\/tb_top.sv$/i dv/bind/bcpr_top_checker.sv' "$work/tb.f"
+grep -v -E '^dv/(bcpr|shared)/bind/' dv/bcpr/tb/tb.f > "$work/tb.f"
+sed -i '/^dv\/bcpr\/tb\/tb_top.sv$/i dv/bcpr/bind/bcpr_top_checker.sv' "$work/tb.f"
 
 # SIMULATION
 # Every register starts at X, with no random start values.
 status=0
 # shellcheck disable=SC2086
-poppy sim --error-exit 1 -nospecify --seed "$seed" --top tb_top -D TB_LANES=1 +incdir+rtl \
+poppy sim --error-exit 1 -nospecify --seed "$seed" --top tb_top -D TB_LANES=1 +incdir+rtl/shared +incdir+rtl/bcpr \
   "${cells[@]}" "${files[@]}" pnr/gate_sim/bcpr_top_netlist_wrap.v pnr/gate_sim/bcpr_gate_checker.sv \
   -f "$work/tb.f" "+case=$case_dir" $plusargs > "$work/sim.log" 2>&1 || status=$?
 summary=$(grep -E "^[0-9]+ passed, [0-9]+ failed$" "$work/sim.log" | tail -1 || true)

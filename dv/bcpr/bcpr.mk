@@ -16,11 +16,11 @@ test-top-bcpr:
 # dv/bcpr/mutants/units.txt is applied to a copy of the tree and run against
 # its test.
 mutants-bcpr:
-	$(PYTHON) dv/bcpr/mutants/run.py --build $(BUILD)/mutants
+	$(PYTHON) dv/shared/mutants/run.py --block bcpr --build $(BUILD)/mutants
 
 # LINT OF THE RTL FILE LIST, BOTH BUILDS
 lint-bcpr:
-	BUILD=$(BUILD) bash dv/bcpr/scripts/lint.sh
+	BUILD=$(BUILD) bash dv/shared/scripts/lint.sh bcpr
 
 # LINE AND BRANCH COVERAGE WITH VERILATOR
 # The top-level list at LANES 1 and the unit testbenches of the LANES 4

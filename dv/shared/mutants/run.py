@@ -50,15 +50,17 @@ def apply_fault(tree, row):
     return True
 
 
-def builds(tree, row):
+def builds(tree, row, block):
     # The mutated module and the unit's top are elaborated with the
-    # submodules they need, found in rtl/bcpr and rtl/shared.
+    # submodules they need, found in the block's folder and rtl/shared.
     module = os.path.splitext(os.path.basename(row["file"]))[0]
-    for top, source in ((module, row["file"]), ("bcpr_" + row["unit"], "rtl/bcpr/bcpr_%s.v" % row["unit"])):
+    folder = "rtl/" + block
+    unit_top = "%s_%s" % (block, row["unit"])
+    for top, source in ((module, row["file"]), (unit_top, "%s/%s.v" % (folder, unit_top))):
         if not os.path.exists(os.path.join(tree, source)):
             continue
         result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                                 "-Irtl/shared", "-Irtl/bcpr", "-y", "rtl/shared", "-y", "rtl/bcpr",
+                                 "-Irtl/shared", "-I" + folder, "-y", "rtl/shared", "-y", folder,
                                  "--top-module", top, source],
                                 cwd=tree, capture_output=True, text=True)
         if result.returncode != 0:
@@ -66,11 +68,11 @@ def builds(tree, row):
     return True
 
 
-def run_test(tree, test, timeout):
+def run_test(tree, test, timeout, block):
     # The test runs in its own process group, so that a time-out also ends
     # the simulators it started.
     env = dict(os.environ, BUILD=os.path.join(tree, "build"))
-    process = subprocess.Popen(test_command(test), cwd=tree, stdout=subprocess.PIPE,
+    process = subprocess.Popen(test_command(test, block), cwd=tree, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, env=env,
                                start_new_session=True)
     try:
@@ -82,11 +84,11 @@ def run_test(tree, test, timeout):
     return process.returncode, output
 
 
-def test_command(test):
+def test_command(test, block):
     kind, name = test.split(":", 1)
     if kind == "unit":
-        return ["bash", "dv/bcpr/scripts/run_units.sh", name]
-    return ["make", "-s", "test", "TEST=" + name]
+        return ["bash", "dv/%s/scripts/run_units.sh" % block, name]
+    return ["make", "-s", "test", "BLOCK=" + block, "TEST=" + name]
 
 
 def run_baseline(test, root, args):
@@ -94,7 +96,7 @@ def run_baseline(test, root, args):
     # as a kill without the fault having been seen.
     tree = os.path.join(root, args.build, "base_" + test.replace(":", "_"))
     copy_tree(root, tree)
-    returncode, _ = run_test(tree, test, args.timeout)
+    returncode, _ = run_test(tree, test, args.timeout, args.block)
     if returncode == 0:
         shutil.rmtree(tree, ignore_errors=True)
     return returncode == 0
@@ -108,12 +110,12 @@ def run_one(row, root, args, baseline):
     copy_tree(root, tree)
     if not apply_fault(tree, row):
         return "unbuilt", label + ": line is gone, LEAVES THE TABLE"
-    if not builds(tree, row):
+    if not builds(tree, row, args.block):
         return "unbuilt", label + ": does not build, LEAVES THE TABLE"
     start = time.time()
     # A watchdog expiry fails the test and counts as a kill. A wall-clock
     # time-out is neither a kill nor a survival.
-    returncode, _ = run_test(tree, row["test"], args.timeout)
+    returncode, _ = run_test(tree, row["test"], args.timeout, args.block)
     seconds = time.time() - start
     if returncode is None:
         return "undecided", "%s: wall-clock time-out after %d s, UNDECIDED" % (label, args.timeout)
@@ -137,16 +139,22 @@ def read_reasons(path):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--table", default="dv/bcpr/mutants/mutants.tsv")
-    parser.add_argument("--units", default="dv/bcpr/mutants/units.txt")
+    parser.add_argument("--block", default="bcpr", help="the block whose table runs, dv/BLOCK/mutants")
+    parser.add_argument("--table")
+    parser.add_argument("--units")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--waivers", default="dv/bcpr/mutants/waivers.txt")
-    parser.add_argument("--known", default="dv/bcpr/mutants/known_survivors.txt")
-    parser.add_argument("--equivalent", default="dv/bcpr/mutants/equivalent.txt")
+    parser.add_argument("--waivers")
+    parser.add_argument("--known")
+    parser.add_argument("--equivalent")
     parser.add_argument("--id", action="append")
     args = parser.parse_args()
+    folder = os.path.join("dv", args.block, "mutants")
+    for option, name in (("table", "mutants.tsv"), ("units", "units.txt"), ("waivers", "waivers.txt"),
+                         ("known", "known_survivors.txt"), ("equivalent", "equivalent.txt")):
+        if getattr(args, option) is None:
+            setattr(args, option, os.path.join(folder, name))
 
     waived = read_reasons(args.waivers)
     if len(waived) > 2:

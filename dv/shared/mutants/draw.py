@@ -96,12 +96,15 @@ def shuf(items, seed, count):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--table", default="dv/bcpr/mutants/mutants.tsv")
-    parser.add_argument("--seed", help="default bcpr-mutants-N, N the first new row")
+    parser.add_argument("--block", default="bcpr", help="the block whose table grows, dv/BLOCK/mutants")
+    parser.add_argument("--table")
+    parser.add_argument("--seed", help="default BLOCK-mutants-N, N the first new row")
     parser.add_argument("--unit", action="append", required=True,
                         help="UNIT=COUNT=TEST=FILE[,FILE...][=CONTROL], CONTROL the control rows "
                         "among COUNT, half by default")
     args = parser.parse_args()
+    if args.table is None:
+        args.table = os.path.join("dv", args.block, "mutants", "mutants.tsv")
 
     # A draw only adds rows, numbered after the last one, and never takes a
     # line that is already in the table.
@@ -113,7 +116,7 @@ def main():
     if rows and rows[0] != header:
         sys.exit("%s does not start with the table header" % args.table)
     next_id = 1 + max([int(row[0]) for row in rows[1:]] or [0])
-    seed = args.seed or "bcpr-mutants-%d" % next_id
+    seed = args.seed or "%s-mutants-%d" % (args.block, next_id)
     taken = {(row[3], row[5].strip()) for row in rows[1:]}
 
     added = []

@@ -10,6 +10,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import fft_model  # noqa: E402
 from fixed import (  # noqa: E402
     BITREV,
     HALF,
@@ -21,7 +22,6 @@ from fixed import (  # noqa: E402
     sat,
     to_signed,
     to_unsigned,
-    twiddle,
 )
 
 FFT_W = 18
@@ -166,59 +166,10 @@ def intensity(samples):
 
 # FORWARD FFT
 
-K = 11585  # quantized 1/sqrt(2), W(256) = (K, -K)
-
-
-def forward_factors(stage):
-    """Factor of every position after a stage's butterflies: (w_real, w_imag, times -j)."""
-    p = np.arange(NFFT)
-    group = 3 * (stage // 3)
-    length = NFFT >> group
-    bits = LOG2_NFFT - group
-    r = p % length
-    k1 = (r >> (bits - 1)) & 1
-    k2 = (r >> (bits - 2)) & 1
-    w_real = np.full(NFFT, UNIT, dtype=np.int64)
-    w_imag = np.zeros(NFFT, dtype=np.int64)
-    minus_j = np.zeros(NFFT, dtype=bool)
-    if stage == group:
-        minus_j = r >= 3 * length // 4
-    elif stage == group + 1 and group < 9:
-        marked = ((r >> (bits - 3)) & 1) == 1
-        m = k1 + 2 * k2
-        w_real = np.where(marked & (m == 1), K, np.where(marked & (m == 3), -K, w_real))
-        w_imag = np.where(marked & ((m == 1) | (m == 3)), -K, w_imag)
-        minus_j = marked & (m == 2)
-    elif stage == group + 2:
-        k3 = (r >> (bits - 3)) & 1
-        n4 = r % (length // 8)
-        w_real, w_imag = twiddle((n4 * (k1 + 2 * k2 + 4 * k3)) << group)
-    return w_real, w_imag, minus_j
-
-
-FORWARD_FACTORS = [forward_factors(stage) for stage in range(LOG2_NFFT)]
-
 
 def fft_fwd_fixed(real, imag, stages=LOG2_NFFT):
-    """Radix-2^3 DIF, 18-bit; returns the raw order (element p holds bin bitrev(p)).
-
-    With fewer stages it returns the values after that many stages.
-    """
-    real = np.asarray(real, dtype=np.int64).copy()
-    imag = np.asarray(imag, dtype=np.int64).copy()
-    for stage in range(stages):
-        half = HALF >> stage
-        xr = real.reshape(-1, 2, half)
-        xi = imag.reshape(-1, 2, half)
-        vr = np.stack([xr[:, 0] + xr[:, 1], xr[:, 0] - xr[:, 1]], axis=1).reshape(-1)
-        vi = np.stack([xi[:, 0] + xi[:, 1], xi[:, 0] - xi[:, 1]], axis=1).reshape(-1)
-        w_real, w_imag, minus_j = FORWARD_FACTORS[stage]
-        out_r = sat(rne(vr * w_real - vi * w_imag, 15), FFT_W)
-        out_i = sat(rne(vr * w_imag + vi * w_real, 15), FFT_W)
-        # -j maps (re, im) to (im, -re), unsaturated
-        real = np.where(minus_j, out_i, out_r)
-        imag = np.where(minus_j, -out_r, out_i)
-    return real, imag
+    """Forward core at FFT_W; returns the raw order (element p holds bin bitrev(p))."""
+    return fft_model.forward(real, imag, FFT_W, stages)
 
 
 def natural_order(real, imag):
@@ -294,67 +245,9 @@ def repack(t_real, t_imag):
 # INVERSE FFT
 
 
-def inverse_factors(stage):
-    """Factor w of every second operand p2 of a stage, indexed by position."""
-    p2 = np.arange(NFFT)
-    w_real = np.full(NFFT, UNIT, dtype=np.int64)
-    w_imag = np.zeros(NFFT, dtype=np.int64)
-    if stage == 1:
-        j_turn = (p2 & 1) == 1
-        return np.where(j_turn, 0, w_real), np.where(j_turn, UNIT, w_imag)
-    if stage < 2:
-        return w_real, w_imag
-    group = 2 + 3 * ((stage - 2) // 3)
-    m3 = (p2 >> group) & 1
-    m2 = (p2 >> (group + 1)) & 1
-    if stage == group + 1:
-        return np.where(m3 == 1, 0, w_real), np.where(m3 == 1, UNIT, w_imag)
-    if stage == group + 2:
-        m = 2 * m2 + m3
-        return np.choose(m, [UNIT, K, 0, -K]), np.choose(m, [0, K, UNIT, K])
-    return w_real, w_imag
-
-
-def group_twiddles(group):
-    """E(q) of every position before the first stage of group G, with q."""
-    p = np.arange(NFFT)
-    n4 = p % (1 << group)
-    m1 = (p >> (group + 2)) & 1
-    m2 = (p >> (group + 1)) & 1
-    m3 = (p >> group) & 1
-    q = n4 * (m1 + 2 * m2 + 4 * m3) * (NFFT >> (group + 3))
-    e_real, e_imag = conj_twiddle(q)
-    return e_real, e_imag, q
-
-
-INVERSE_FACTORS = [inverse_factors(stage) for stage in range(LOG2_NFFT)]
-GROUP_TWIDDLES = {group: group_twiddles(group) for group in (2, 5, 8)}
-
-
 def ifft_fixed(real, imag):
-    """Radix-2^3 DIT inverse, 24-bit; natural-order input Y and output a[n]."""
-    ar = np.asarray(real, dtype=np.int64)[BITREV].copy()
-    ai = np.asarray(imag, dtype=np.int64)[BITREV].copy()
-    for stage in range(LOG2_NFFT):
-        if stage in GROUP_TWIDDLES:
-            e_real, e_imag, q = GROUP_TWIDDLES[stage]
-            turned = q != 0
-            rotated_r = sat(rne(ar * e_real - ai * e_imag, 14), IFFT_W)
-            rotated_i = sat(rne(ar * e_imag + ai * e_real, 14), IFFT_W)
-            ar = np.where(turned, rotated_r, ar)
-            ai = np.where(turned, rotated_i, ai)
-        half = 1 << stage
-        w_real, w_imag = INVERSE_FACTORS[stage]
-        xr = ar.reshape(-1, 2, half)
-        xi = ai.reshape(-1, 2, half)
-        wr = w_real.reshape(-1, 2, half)[:, 1]
-        wi = w_imag.reshape(-1, 2, half)[:, 1]
-        top_r, top_i = xr[:, 0] << 14, xi[:, 0] << 14
-        tr = xr[:, 1] * wr - xi[:, 1] * wi
-        ti = xr[:, 1] * wi + xi[:, 1] * wr
-        ar = np.stack([sat(rne(top_r + tr, 15), IFFT_W), sat(rne(top_r - tr, 15), IFFT_W)], axis=1).reshape(-1)
-        ai = np.stack([sat(rne(top_i + ti, 15), IFFT_W), sat(rne(top_i - ti, 15), IFFT_W)], axis=1).reshape(-1)
-    return ar, ai
+    """Inverse core at IFFT_W on a natural-order Y; returns a[n] in natural order."""
+    return fft_model.inverse(np.asarray(real)[BITREV], np.asarray(imag)[BITREV], IFFT_W)
 
 
 # THETA

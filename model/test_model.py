@@ -15,8 +15,8 @@ import numpy as np  # noqa: E402
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
-for block, unit in (("shared", "fft"), ("bcpr", "theta"), ("bcpr", "wiener")):
-    sys.path.insert(0, os.path.join(os.path.dirname(HERE), "dv", block, "unit", unit))
+for unit in ("theta", "wiener"):
+    sys.path.insert(0, os.path.join(os.path.dirname(HERE), "dv", "bcpr", "unit", unit))
 
 import bcpr_model as bm  # noqa: E402
 import fft_model  # noqa: E402
@@ -52,123 +52,349 @@ def test_sat_bounds():
     assert sat(1 << 40, 24) == (1 << 23) - 1
 
 
-# FFT UNITS AGAINST NUMPY
+# SHARED FFT CORES
 #
-# Each rounding step adds at most 0.71 in magnitude and no step grows the
-# largest magnitude of its input, so without saturation an output is within
-# 0.71 R + 6 x 4.4e-5 A of the exact transform (R roundings, 11 forward and 14
-# inverse, and A the largest input magnitude). The RMS error is about 0.6 plus
-# 6e-5 of the RMS output from the six steps with a quantized factor.
+# The forward bound is per bin and holds while nothing saturates, the inverse
+# one is on the RMS error of a block, both as the Accuracy section of "Shared
+# FFT cores" states them. A block saturates nowhere when a run at the widest data width gives
+# the same result.
+
+WIDTHS = (12, 16, 18, 24, 30)
 
 
-def fft_bound(block, roundings):
-    return 1.001 * (roundings * math.sqrt(0.5) + 6 * 4.4e-5 * np.abs(block).max())
+def trunc(values):
+    return np.trunc(values.real) + 1j * np.trunc(values.imag)
 
 
-def rms_bound(reference):
-    return 0.8 + 1.2e-4 * np.sqrt(np.mean(np.abs(reference) ** 2))
+def parts(block):
+    return np.real(block).astype(np.int64), np.imag(block).astype(np.int64)
 
 
-def check_blocks(width):
-    """Impulse, constant, tones, random and full-scale blocks that no rotation can saturate."""
-    rng = np.random.default_rng(width)
-    top = int((1 << (width - 1)) / math.sqrt(2)) - 1
+def forward(block, width):
+    real, imag = fft_model.forward(*parts(block), width)
+    return real + 1j * imag
+
+
+def inverse(spectrum, width):
+    """Natural-order spectrum in, as the inverse core takes it after the bit reversal."""
+    real, imag = fft_model.inverse(*parts(np.asarray(spectrum)[fft_model.BITREV]), width)
+    return real + 1j * imag
+
+
+def unsaturated_forward(block, width):
+    return np.array_equal(forward(block, width), forward(block, fft_model.MAX_WIDTH))
+
+
+def forward_reference(block):
+    return (np.fft.fft(block) / NFFT)[fft_model.BITREV]
+
+
+def forward_blocks(width, rng):
+    """Named blocks whose largest magnitude is within the range of the forward bound."""
+    limit = fft_model.forward_input_limit(width)
+    top = int(limit / math.sqrt(2))
     n = np.arange(NFFT)
-    blocks = []
-    impulse = np.zeros(NFFT, dtype=complex)
-    impulse[1] = top
-    impulse[700] = -1j * top
-    blocks += [impulse, np.full(NFFT, top + 1j * top)]
-    for freq in (1, 3, 511, 1024, 1777):
-        blocks.append(np.round(0.95 * top * np.exp(2j * np.pi * freq * n / NFFT + 0.7j)))
+    blocks = {}
     for scale in (0.01, 0.3, 1.0):
-        limit = int(scale * top)
-        blocks.append(rng.integers(-limit, limit + 1, NFFT) + 1j * rng.integers(-limit, limit + 1, NFFT))
-    blocks.append(rng.choice([-top, top], NFFT) + 1j * rng.choice([-top, top], NFFT))
+        bound = int(scale * top)
+        blocks["random %.2f" % scale] = rng.integers(-bound, bound + 1, NFFT) + 1j * rng.integers(-bound, bound + 1, NFFT)
+    blocks["full scale"] = rng.choice([-top, top], NFFT) + 1j * rng.choice([-top, top], NFFT)
+    blocks["constant"] = np.full(NFFT, top - 1j * top)
+    blocks["tone"] = trunc(limit * np.exp(2j * np.pi * 517 * n / NFFT + 0.4j))
+    for position in (0, 1, 1000, 2047):
+        impulse = np.zeros(NFFT, dtype=complex)
+        impulse[position] = trunc(limit * np.exp(1j * rng.uniform(0, 2 * np.pi)))
+        blocks["impulse %d" % position] = impulse
     return blocks
 
 
-def test_forward_fft_matches_numpy():
+def inverse_blocks(width, rng):
+    """Named natural-order spectra whose parts stay within 0.7 of full scale."""
+    top = int(fft_model.inverse_input_limit(width))
+    n = np.arange(NFFT)
+    blocks = {}
+    for scale in (0.01, 0.3, 1.0):
+        bound = int(scale * top)
+        blocks["random %.2f" % scale] = rng.integers(-bound, bound + 1, NFFT) + 1j * rng.integers(-bound, bound + 1, NFFT)
+    blocks["full scale"] = rng.choice([-top, top], NFFT) + 1j * rng.choice([-top, top], NFFT)
+    blocks["constant"] = np.full(NFFT, -top + 1j * top)
+    blocks["tone"] = trunc(top * np.exp(2j * np.pi * 1500 * n / NFFT + 1.1j))
+    for position in (0, 3, 1024, 2047):
+        impulse = np.zeros(NFFT, dtype=complex)
+        impulse[position] = top - 1j * (top // 3)
+        blocks["impulse %d" % position] = impulse
+    return blocks
+
+
+def test_fft_constants_and_factor_errors():
+    assert (fft_model.K, fft_model.C, fft_model.S) == (11585, 15137, 6270)
+    q = np.arange(NFFT)
+    for values in (16384 * np.cos(2 * np.pi * q / NFFT), 16384 * np.sin(2 * np.pi * q / NFFT)):
+        fraction = np.abs(values - np.floor(values) - 0.5)
+        assert fraction.min() > 1e-6
+    for stage, (measured, stated) in enumerate(zip(fft_model.measured_stage_errors(), fft_model.STAGE_ERRORS)):
+        assert measured[0] <= stated[0] and measured[1] <= stated[1] * (1 + 1e-7), (stage, measured, stated)
+    assert 31 < fft_model.forward_bound(129761) < 33
+    for group in (4, 8):
+        assert fft_model.group_twiddle_index(group).max() < NFFT
+
+
+def test_forward_fft_within_bound():
+    for width in WIDTHS:
+        rng = np.random.default_rng(width)
+        for name, block in forward_blocks(width, rng).items():
+            largest = np.abs(block).max()
+            assert largest <= fft_model.forward_input_limit(width), (width, name)
+            assert unsaturated_forward(block, width), (width, name)
+            error = np.abs(forward(block, width) - forward_reference(block)).max()
+            bound = fft_model.forward_bound(largest)
+            assert error <= bound, (width, name, error, bound)
+
+
+def test_forward_fft_intensity_blocks():
     rng = np.random.default_rng(1)
-    blocks = check_blocks(18)
-    blocks.append(2 * rng.integers(0, 32768, NFFT) + 2j * rng.integers(0, 32768, NFFT))
-    blocks.append(np.full(NFFT, 65534 + 65534j))
-    for block in blocks:
-        out = bm.natural_order(*bm.fft_fwd_fixed(block.real.astype(np.int64), block.imag.astype(np.int64)))
-        reference = np.fft.fft(block) / NFFT
-        error = np.abs(out[0] + 1j * out[1] - reference)
-        assert error.max() <= fft_bound(block, 11), (error.max(), fft_bound(block, 11))
-        assert np.sqrt(np.mean(error**2)) <= rms_bound(reference)
+    for block in (2 * rng.integers(0, 32768, NFFT) + 2j * rng.integers(0, 32768, NFFT), np.full(NFFT, 65534 + 65534j)):
+        largest = np.abs(block).max()
+        error = np.abs(forward(block, 18) - forward_reference(block)).max()
+        assert unsaturated_forward(block, 18) and error <= fft_model.forward_bound(largest)
+
+
+def test_forward_fft_most_negative_code():
+    for width in WIDTHS:
+        low = -(1 << (width - 1))
+        rng = np.random.default_rng(width + 100)
+        # a constant block reaches bin 0 exactly, through rne(v / 2) of v = -2^W
+        got = forward(np.full(NFFT, low + 1j * low), width)
+        assert got[0] == low + 1j * low and not got[1:].any(), width
+        blocks = []
+        for position in (0, 5, 1536):
+            impulse = np.zeros(NFFT, dtype=complex)
+            impulse[position] = low + 1j * low
+            blocks.append(impulse)
+        sparse = rng.integers(-100, 101, NFFT) + 1j * rng.integers(-100, 101, NFFT)
+        sparse[rng.choice(NFFT, 20, replace=False)] = low + 1j * low
+        blocks.append(sparse)
+        for block in blocks:
+            assert unsaturated_forward(block, width), width
+            error = np.abs(forward(block, width) - forward_reference(block)).max()
+            assert error <= fft_model.forward_bound(np.abs(block).max()), (width, error)
+
+
+def test_forward_fft_minus_j_reaches_full_scale():
+    """-j is not saturated: after stage 0 position 1,536 holds (0, +2^(W-1))."""
+    for width in (12, 18, 24):
+        high = 1 << (width - 1)
+        block = np.zeros(NFFT, dtype=complex)
+        block[512] = -high
+        block[1536] = high - 1
+        # v = -2^W + 1, and rne(v / 2) = -2^(W-1) is a tie to even
+        real, imag = fft_model.forward(*parts(block), width, stages=1)
+        assert (real[1536], imag[1536]) == (0, high), width
+        assert unsaturated_forward(block, width)
+        error = np.abs(forward(block, width) - forward_reference(block)).max()
+        assert error <= fft_model.forward_bound(high)
 
 
 def test_forward_fft_bit_reversed_order():
-    impulse_real = np.zeros(NFFT, dtype=np.int64)
-    impulse_real[1] = 1 << 16
-    raw = bm.fft_fwd_fixed(impulse_real, np.zeros(NFFT, dtype=np.int64))
-    expected = np.fft.fft(impulse_real) / NFFT
+    impulse = np.zeros(NFFT, dtype=np.int64)
+    impulse[1] = 1 << 16
+    raw = bm.fft_fwd_fixed(impulse, np.zeros(NFFT, dtype=np.int64))
+    expected = np.fft.fft(impulse) / NFFT
     # element p holds bin bitrev(p)
     assert np.allclose(raw[0], expected.real[bm.BITREV], atol=2)
     assert np.allclose(raw[1], expected.imag[bm.BITREV], atol=2)
 
 
-def test_inverse_fft_matches_numpy():
-    for block in check_blocks(24):
-        out = bm.ifft_fixed(block.real.astype(np.int64), block.imag.astype(np.int64))
-        reference = np.fft.ifft(block)
-        error = np.abs(out[0] + 1j * out[1] - reference)
-        assert error.max() <= fft_bound(block, 14), (error.max(), fft_bound(block, 14))
-        assert np.sqrt(np.mean(error**2)) <= rms_bound(reference)
+def test_inverse_fft_within_rms_bound():
+    for width in WIDTHS:
+        rng = np.random.default_rng(width + 200)
+        for name, spectrum in inverse_blocks(width, rng).items():
+            limit = fft_model.inverse_input_limit(width)
+            assert np.abs(spectrum.real).max() <= limit and np.abs(spectrum.imag).max() <= limit
+            reference = np.fft.ifft(spectrum)
+            rms = np.sqrt(np.mean(np.abs(inverse(spectrum, width) - reference) ** 2))
+            bound = fft_model.inverse_rms_bound(np.sqrt(np.mean(np.abs(reference) ** 2)))
+            assert rms <= bound, (width, name, rms, bound)
 
 
-def test_forward_fft_minus_j_reaches_full_scale():
-    """-j is not saturated: a real part of -131,072 becomes an imaginary part of +131,072."""
-    real = np.zeros(NFFT, dtype=np.int64)
-    real[512] = -131072
-    real[1536] = 131071
-    imag = np.zeros(NFFT, dtype=np.int64)
-    # stage 0 at position 1,536: v = -262,143, rne(v / 2) = -131,072 (tie to even), then times -j
-    after = bm.fft_fwd_fixed(real, imag, stages=1)
-    assert (after[0][1536], after[1][1536]) == (0, 131072)
-    raw = bm.fft_fwd_fixed(real, imag)
-    reference = fft_model.fft_forward(list(zip(real.tolist(), imag.tolist())))
-    assert raw[0].tolist() == [v[0] for v in reference] and raw[1].tolist() == [v[1] for v in reference]
+def test_inverse_fft_most_negative_code():
+    """Bin 0 alone gives a constant and a constant gives sample 0 alone, both exactly."""
+    for width in WIDTHS:
+        low = -(1 << (width - 1))
+        spectrum = np.zeros(NFFT, dtype=complex)
+        spectrum[0] = low + 1j * low
+        step = low >> 11
+        assert np.array_equal(inverse(spectrum, width), np.full(NFFT, step + 1j * step)), width
+        got = inverse(np.full(NFFT, low + 1j * low), width)
+        assert got[0] == low + 1j * low and not got[1:].any(), width
 
 
-def test_twiddles_are_not_near_ties():
-    q = np.arange(NFFT)
-    for values in (16384 * np.cos(2 * np.pi * q / NFFT), 16384 * np.sin(2 * np.pi * q / NFFT)):
-        fraction = np.abs(values - np.floor(values) - 0.5)
-        assert fraction.min() > 1e-6
+def test_forward_then_inverse_gives_input_over_2048():
+    """RMS of the error within the inverse bound plus the forward bound carried through the inverse DFT."""
+    rng = np.random.default_rng(21)
+    for forward_width, inverse_width in ((18, 24), (18, 18), (24, 24), (16, 20)):
+        top = int(0.5 * (1 << (forward_width - 1)))
+        for block in (rng.integers(-top, top + 1, NFFT) + 1j * rng.integers(-top, top + 1, NFFT),
+                      np.round(top * np.exp(2j * np.pi * 77 * np.arange(NFFT) / NFFT))):
+            real, imag = fft_model.forward(*parts(block), forward_width)
+            spectrum = real + 1j * imag
+            limit = fft_model.inverse_input_limit(inverse_width)
+            assert np.abs(real).max() <= limit and np.abs(imag).max() <= limit
+            out_real, out_imag = fft_model.inverse(real, imag, inverse_width)
+            expected = block / NFFT
+            rms = np.sqrt(np.mean(np.abs(out_real + 1j * out_imag - expected) ** 2))
+            carried = fft_model.forward_bound(np.abs(block).max()) / math.sqrt(NFFT)
+            exact_rms = np.sqrt(np.mean(np.abs(np.fft.ifft(spectrum[fft_model.BITREV])) ** 2))
+            bound = fft_model.inverse_rms_bound(exact_rms) + carried
+            assert rms <= bound, (forward_width, inverse_width, rms, bound)
+
+
+def test_fft_blocks_transform_independently():
+    rng = np.random.default_rng(22)
+    real = rng.integers(-(1 << 17), 1 << 17, (3, 2, NFFT))
+    imag = rng.integers(-(1 << 17), 1 << 17, (3, 2, NFFT))
+    for transform in (fft_model.forward, fft_model.inverse):
+        batch = transform(real, imag, 18)
+        for index in np.ndindex(3, 2):
+            single = transform(real[index], imag[index], 18)
+            assert np.array_equal(batch[0][index], single[0]) and np.array_equal(batch[1][index], single[1])
+
+
+# SCALAR TRANSCRIPTION OF THE FFT ARITHMETIC
+#
+# A loop over blocks and butterflies, written line by line from the Arithmetic
+# section of "Shared FFT cores", holds the vectorized model to the text,
+# saturation included.
+
+
+def scalar_w(q):
+    angle = 2 * math.pi * q / NFFT
+    return math.floor(16384 * math.cos(angle) + 0.5), math.floor(-16384 * math.sin(angle) + 0.5)
+
+
+def scalar_e(q):
+    real, imag = scalar_w(q)
+    return real, -imag
+
+
+def scalar_bit(value, position):
+    return (value >> position) & 1
+
+
+def scalar_forward_factor(stage, p):
+    """A (real, imag) factor, "-j" or None for position p after stage's butterflies."""
+    group = 0 if stage < 4 else 4 if stage < 8 else 8
+    span = NFFT >> group
+    top = span.bit_length() - 1
+    r = p % span
+    k1, k2, k3 = (scalar_bit(r, top - 1), scalar_bit(r, top - 2), scalar_bit(r, top - 3))
+    k4 = scalar_bit(r, top - 4) if top >= 4 else 0
+    if stage == group:
+        return "-j" if k1 and k2 else None
+    if stage == group + 1:
+        return [None, scalar_w(256), "-j", scalar_w(768)][k1 + 2 * k2] if k3 else None
+    if stage == group + 2 and stage != 10:
+        m = k1 + 2 * k2 + 4 * k3
+        return ("-j" if m == 4 else scalar_w(128 * m)) if k4 else None
+    if stage == group + 3:
+        return scalar_w((r % (span // 16)) * (k1 + 2 * k2 + 4 * k3 + 8 * k4) * 2**group)
+    return None
+
+
+def scalar_forward(points, width):
+    x = [tuple(point) for point in points]
+    for stage in range(11):
+        h = 1024 >> stage
+        v = list(x)
+        for b in range(0, NFFT, 2 * h):
+            for i in range(h):
+                a, c = x[b + i], x[b + i + h]
+                v[b + i] = (a[0] + c[0], a[1] + c[1])
+                v[b + i + h] = (a[0] - c[0], a[1] - c[1])
+        for p in range(NFFT):
+            factor = scalar_forward_factor(stage, p)
+            if factor == "-j":
+                y = (sat(rne(v[p][0], 1), width), sat(rne(v[p][1], 1), width))
+                x[p] = (y[1], -y[0])
+                continue
+            w = factor or (16384, 0)
+            product = (v[p][0] * w[0] - v[p][1] * w[1], v[p][0] * w[1] + v[p][1] * w[0])
+            x[p] = (sat(rne(product[0], 15), width), sat(rne(product[1], 15), width))
+    return x
+
+
+def scalar_inverse_factor(stage, p2):
+    group = 0 if stage < 4 else 4 if stage < 8 else 8
+    e0, e1, e2 = (scalar_bit(p2, group + k) for k in range(3))
+    return {1: scalar_e(512 * e0), 2: scalar_e(256 * (e0 + 2 * e1)), 3: scalar_e(128 * (e0 + 2 * e1 + 4 * e2))}.get(
+        stage - group, (16384, 0))
+
+
+def scalar_group_q(group, p):
+    n = p % 2**group
+    d0, d1, d2, d3 = (scalar_bit(p, group + k) for k in range(4))
+    return 8 * n * (8 * d0 + 4 * d1 + 2 * d2 + d3) if group == 4 else n * (4 * d0 + 2 * d1 + d2)
+
+
+def scalar_inverse(points, width):
+    a = [tuple(point) for point in points]
+    for stage in range(11):
+        if stage in (4, 8):
+            for p in range(NFFT):
+                q = scalar_group_q(stage, p)
+                if q:
+                    e = scalar_e(q)
+                    product = (a[p][0] * e[0] - a[p][1] * e[1], a[p][0] * e[1] + a[p][1] * e[0])
+                    a[p] = (sat(rne(product[0], 14), width), sat(rne(product[1], 14), width))
+        h = 2**stage
+        for b in range(0, NFFT, 2 * h):
+            for i in range(h):
+                p2 = b + i + h
+                w = scalar_inverse_factor(stage, p2)
+                t = (a[p2][0] * w[0] - a[p2][1] * w[1], a[p2][0] * w[1] + a[p2][1] * w[0])
+                old = a[b + i]
+                a[b + i] = tuple(sat(rne((old[k] << 14) + t[k], 15), width) for k in range(2))
+                a[p2] = tuple(sat(rne((old[k] << 14) - t[k], 15), width) for k in range(2))
+    return a
+
+
+def scalar_blocks(width, rng):
+    high = 1 << (width - 1)
+    return [
+        rng.integers(-high, high, (NFFT, 2)),
+        rng.choice([-high, high - 1], (NFFT, 2)),
+        rng.integers(-high // 50, high // 50, (NFFT, 2)),
+    ]
+
+
+def test_fft_equals_scalar_transcription():
+    """Bit-exact, on random, saturating full-scale and small blocks."""
+    rng = np.random.default_rng(23)
+    for width in (12, 18, 24):
+        for block in scalar_blocks(width, rng):
+            forward_got = np.stack(fft_model.forward(block[:, 0], block[:, 1], width), axis=1)
+            assert np.array_equal(forward_got, scalar_forward(block.tolist(), width)), width
+            inverse_got = np.stack(fft_model.inverse(block[:, 0], block[:, 1], width), axis=1)
+            assert np.array_equal(inverse_got, scalar_inverse(block.tolist(), width)), width
 
 
 # MODEL AGAINST THE UNIT REFERENCES
 #
-# The unit testbenches check the FFT, theta and Wiener units against their own
-# references in dv/shared/unit and dv/bcpr/unit; these tests hold the
-# whole-slice model bit-exact to them, so both follow one reading of the
-# specification.
-
+# The theta and Wiener unit testbenches check their units against their own
+# references in dv/bcpr/unit; these tests hold the whole-slice model bit-exact
+# to them, so both follow one reading of the specification.
 
 
 def test_unit_reference_self_checks():
-    assert fft_model.self_check()
     assert wiener_ref.self_check()
 
 
-def test_ffts_equal_unit_references():
+def test_inverse_fft_equals_theta_reference():
     rng = np.random.default_rng(9)
-    blocks = [(rng.integers(0, 65535, NFFT), rng.integers(0, 65535, NFFT)),
-              (rng.integers(-(1 << 17), 1 << 17, NFFT), rng.integers(-(1 << 17), 1 << 17, NFFT))]
-    for real, imag in blocks:
-        vector = bm.fft_fwd_fixed(real, imag)
-        scalar = fft_model.fft_forward(list(zip(real.tolist(), imag.tolist())))
-        assert vector[0].tolist() == [v[0] for v in scalar] and vector[1].tolist() == [v[1] for v in scalar]
     for scale in (1 << 23, 1 << 12):
         real = rng.integers(-scale, scale, NFFT)
         imag = rng.integers(-scale, scale, NFFT)
         vector = bm.ifft_fixed(real, imag)
-        scalar = fft_model.fft_inverse(list(zip(real[bm.BITREV].tolist(), imag[bm.BITREV].tolist())))
-        assert vector[0].tolist() == [v[0] for v in scalar] and vector[1].tolist() == [v[1] for v in scalar]
         theta_unit = theta_ref.ifft(real, imag)
         assert np.array_equal(vector[0], theta_unit[0]) and np.array_equal(vector[1], theta_unit[1])
 

@@ -310,49 +310,14 @@ Forward FFTs
 
 Two complex sequences of 2,048 points are formed:
 u0[k] = (2 x I16[k][0], 2 x I16[k][1]) and u1[k] = (2 x I16[k][2], 2 x
-I16[k][3]), as (real, imaginary). Each is transformed by a radix-2^3
-decimation-in-frequency FFT with 18-bit I and Q (FFT_W = 18). The 16-bit
-twiddle is W(q) = (round(16,384 cos(2 pi q / 2,048)), round(-16,384 sin(2 pi
-q / 2,048))), where round is to the nearest integer, and K = 11,585 is the
-same quantized 1/sqrt(2) (W(256) = (K, -K)).
+I16[k][3]), as (real, imaginary). Each is transformed by the shared forward
+core of "Shared FFT cores", section "Arithmetic", with W = 18 (FFT_W). The
+input is u in natural order, and after the last stage element p holds bin
+bitrev_11(p) and approximates DFT(u) / 2,048. Bins leave the unit in that
+bit-reversed order.
 
-Stage s = 0 to 10 works on half-span h = 1,024 / 2^s. For every block start b
-that is a multiple of 2h and every i in 0 to h - 1, with a = x[b + i] and
-c = x[b + i + h], the butterfly forms the exact values v = a + c for position
-b + i and v = a - c for position b + i + h. Each position p then receives
-
-- x[p] = sat_18(rne(v w / 2^15)), per component of the exact product v w.
-
-The factor w of position p is 16,384 (that is, x[p] = sat_18(rne(v / 2))),
-except where the table below gives another. The stages are taken in groups
-G = 0, 3, 6 and 9. In group G, L = 2,048 / 2^G is the block length and
-r = p mod L. The bits of r give k1 = bit log2(L) - 1, k2 = bit log2(L) - 2,
-k3 = bit log2(L) - 3 and n4 = r mod (L / 8).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Positions
-     - Factor
-   * - G (G = 0, 3, 6, 9)
-     - r >= 3L/4
-     - x[p] = sat_18(rne(v / 2)), then multiplied by -j exactly
-   * - G + 1 (G = 0, 3, 6)
-     - bit log2(L) - 3 of r set, m = k1 + 2 k2
-     - m = 0: none; m = 1: w = (K, -K); m = 2: as the -j row above;
-       m = 3: w = (-K, -K)
-   * - G + 2 (G = 0, 3, 6)
-     - every position
-     - w = W(n4 (k1 + 2 k2 + 4 k3) 2^G)
-
-Multiplication by -j maps (re, im) to (im, -re) with no saturation, so its
-result can be +131,072. Such a value is used only as an operand of the next
-stage's butterfly, which forms its sum and difference exactly. Stage 10 has
-no factor. Only stages 2, 5 and 8 carry a general twiddle.
-
-After stage 10, element p holds bin bitrev_11(p). The result approximates
-DFT(u) / 2,048. Bins leave the unit in that bit-reversed order.
+The 16-bit twiddle of that section, W(q) = (round(16,384 cos(2 pi q /
+2,048)), round(-16,384 sin(2 pi q / 2,048))), is also used below.
 
 Unpacking, MIMO product and shift
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -394,52 +359,14 @@ to 1,023, per component and saturated with sat_24:
 Inverse FFTs and theta
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Each of Y0 and Y1 is transformed by a radix-2^3 decimation-in-time inverse
-FFT with 24-bit I and Q (IFFT_W = 24). The input is taken in bit-reversed
-order, a[p] = Y[bitrev_11(p)]. Stage s = 0 to 10 works on half-span h = 2^s.
-For every block start b that is a multiple of 2h and every i in 0 to h - 1,
-with the second operand's position p2 = b + i + h:
+Each of Y0 and Y1 is transformed by the shared inverse core of "Shared FFT
+cores", section "Arithmetic", with W = 24 (IFFT_W). The input is taken in
+bit-reversed order, a[p] = Y[bitrev_11(p)].
 
-- t = a[p2] w, the exact product
-- a[b + i] = sat_24(rne((2^14 a[b + i] + t) / 2^15)), per component
-- a[p2] = sat_24(rne((2^14 a[b + i] - t) / 2^15)), per component,
-  both from the old a[b + i]
-
-The factor w is (16,384, 0) except where the table below gives another,
-with K = 11,585 as in the forward FFTs. The stages after the first two are
-taken in groups G = 2, 5 and 8. In group G the bits of p2 give m3 = bit G and
-m2 = bit G + 1.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Second operands
-     - Factor
-   * - 1
-     - bit 0 of p2 set
-     - w = (0, 16,384), that is, j
-   * - G + 1
-     - m3 set
-     - w = (0, 16,384)
-   * - G + 2
-     - every one, m = 2 m2 + m3
-     - m = 0: (16,384, 0); m = 1: (K, K); m = 2: (0, 16,384);
-       m = 3: (-K, K)
-
-Before the first stage of each group G (after stages 1, 4 and 7) every
-element is multiplied by a general twiddle:
-
-- a[p] = sat_24(rne((a[p] E(q)) / 2^14)), per component of the exact
-  product, where E(q) = (W_r(q), -W_i(q)) is the conjugate twiddle,
-  L = 2^(G + 3), n4 = p mod 2^G, m1 = bit G + 2 of p, and
-  q = n4 (m1 + 2 m2 + 4 m3) 2,048 / L with m2 and m3 the bits of p as
-  above. For q = 0 the element is unchanged.
-
-After stage 10, a[n] is in natural order and approximates the inverse DFT of
-Y with a 1 / 2,048 scale. Element n belongs to sample m + n of the segment.
-The real part of the result of Y0 is subcarrier 0, its imaginary part
-subcarrier 1, and Y1 gives subcarriers 2 and 3. For sample k = m + n:
+After the last stage, a[n] is in natural order and approximates the inverse
+DFT of Y with a 1 / 2,048 scale. Element n belongs to sample m + n of the
+segment. The real part of the result of Y0 is subcarrier 0, its imaginary
+part subcarrier 1, and Y1 gives subcarriers 2 and 3. For sample k = m + n:
 
 - theta[k][q] = rne(a_q[n] / 2) mod 4,096, as an unsigned 12-bit angle in
   units of 2 pi / 4,096.

@@ -481,9 +481,9 @@ pipeline and only the control decides when a beat leaves.
      - 2
      - proved, ``latency_seg_buf.bmc`` (N = 32, depth 40)
    * - last ``fft_in`` beat to last bin
-     - exactly 552
-     - proved for every block, any input gaps, ``int_fft.prove`` (N = 32,
-       k-induction, exactly 26 there)
+     - exactly 558
+     - proved for every block, any input gaps, ``int_fft.prove`` (N = 128,
+       k-induction, exactly 61 there)
    * - last bin to spectrum slot complete
      - at most 152
      - proved for any gaps in the bins, ``latency_fd_mimo.slot_full`` (full
@@ -497,9 +497,9 @@ pipeline and only the control decides when a beat leaves.
        stream completing at least 512 cycles apart, ``latency_theta.bmc``
        for one segment
    * - first spectrum read to first theta
-     - 3 + 554
+     - 3 + 558
      - 3 proved in ``latency_theta.bmc`` with the inverse FFT as a contract;
-       554 proved for the core at full size in ``latency_fft_inv.prove``
+       558 proved for the core at full size in ``latency_fft_inv.prove``
        (every block's last beat, any input gaps, k-induction) and
        ``latency_fft_inv.gapless`` (first beat, blocks without gaps,
        k-induction)
@@ -550,10 +550,10 @@ The proved terms, their harnesses and checkers:
        hold, the first ``fft_in`` beat one cycle after admit
      - ``dv/bcpr/bind/bcpr_seg_buf_latency_checker.sv``
    * - ``int_fft.prove``
-     - every block's last bin exactly 26 cycles after its last beat, any
+     - every block's last bin exactly 61 cycles after its last beat, any
        input gaps
-     - ``a_bin_latency`` in ``dv/shared/bind/bcpr_fft_checker.sv`` (552 at LANES 4,
-       2,088 at LANES 1)
+     - ``a_bin_latency`` in ``dv/shared/bind/bcpr_fft_checker.sv`` (558 at LANES 4,
+       2,094 at LANES 1)
    * - ``latency_fd_mimo.slot``, ``latency_fd_mimo.slot_full``
      - every segment's ``spec_done`` at most N / 16 + 24 cycles after its
        last bin (40 at N = 256, 152 at full size), any gaps in the bins, with
@@ -571,9 +571,9 @@ The proved terms, their harnesses and checkers:
        6, stage-2 start to first y beat within 9
      - none
    * - ``latency_fft_inv.prove``, ``latency_fft_inv.gapless``
-     - every block's last output beat exactly 554 cycles after its last input
+     - every block's last output beat exactly 558 cycles after its last input
        beat, any input gaps; for a block without gaps, the output block is
-       without gaps and its first beat leaves exactly 554 cycles after the
+       without gaps and its first beat leaves exactly 558 cycles after the
        first input beat (full size, LANES 4, data path cut)
      - none
    * - ``latency_waits.prove``, ``latency_waits.prove_small``
@@ -614,7 +614,7 @@ Mutants
 
 ``dv/bcpr/mutants/mutants.tsv`` holds the one-line faults with the test that must
 catch each, and ``make mutants`` runs the rows of the units listed in
-``dv/bcpr/mutants/units.txt``. ``dv/bcpr/mutants/run.py`` first runs every test on an
+``dv/bcpr/mutants/units.txt``. ``dv/shared/mutants/run.py`` first runs every test on an
 unmutated copy of the tree. It then applies each fault to its own copy, lints
 the mutated module and the unit top, and runs the test there. The outcomes
 are as follows:
@@ -631,13 +631,13 @@ are as follows:
 
 The job count defaults to the machine's core count (``--jobs``).
 
-A later draw only adds rows. ``dv/bcpr/mutants/draw.py`` numbers them after the
+A later draw only adds rows. ``dv/shared/mutants/draw.py`` numbers them after the
 last row, skips every line already in the table, takes half of each unit's
 count from control lines, and seeds ``shuf`` from the first new row number
 unless ``--seed`` is given. For example, four new int_fft rows are drawn from
 the unit's current files with::
 
-   python3 dv/bcpr/mutants/draw.py --unit int_fft=4=unit:int_fft=FILE,FILE,...
+   python3 dv/shared/mutants/draw.py --block bcpr --unit int_fft=4=unit:int_fft=FILE,FILE,...
 
 ``dv/bcpr/mutants/eqy.py ID`` proves a mutant equivalent to the original module
 with eqy. Each partition is proved by k-induction with the solver (depth 8).

@@ -13,7 +13,7 @@ module bcpr_fft_inv_latency_formal (
   localparam integer LANES = 4;
   localparam integer TRANSFORMS = 2;  // as the theta unit runs the core
   localparam integer STAGES = `BCPR_LOG2_NFFT;
-  localparam integer UNITS = STAGES + 3;
+  localparam integer UNITS = STAGES + 2;
   localparam integer BEATS = `BCPR_NFFT / LANES;
   localparam integer BLOCK_W = STAGES - 2;
   localparam [BLOCK_W-1:0] LAST_BEAT = BEATS - 1;
@@ -21,17 +21,19 @@ module bcpr_fft_inv_latency_formal (
   localparam integer HELD_W = 11;
 
   // UNIT TABLE
-  // Units in chain order: 0 lanes, 1 twiddle, 2 delay-feedback stage, 3 W8
-  // stage. A delay-feedback unit holds a group's differences for its half-span
-  // after the group's last beat, then they cross its output pipeline.
+  // Units in chain order: 0 lanes, 1 twiddle, 2 delay-feedback stage, 3 W8 or
+  // W16 stage. Stage s takes link s + s / 4, and the twiddles before stages 4
+  // and 8 the links before them. A delay-feedback unit holds a group's
+  // differences for its half-span after the group's last beat, then they
+  // cross its output pipeline.
   function automatic integer unit_kind(input integer link);
     integer stage;
     unit_kind = 0;
     for (stage = 0; stage < STAGES; stage = stage + 1) begin
-      if (stage % 3 == 2 && link == stage + (stage + 1) / 3 - 1) unit_kind = 1;
-      if (link == stage + (stage + 1) / 3) begin
+      if (stage % 4 == 0 && stage > 0 && link == stage + stage / 4 - 1) unit_kind = 1;
+      if (link == stage + stage / 4) begin
         if (stage < 2) unit_kind = 0;
-        else if ((stage + 1) % 3 == 2) unit_kind = 3;
+        else if (stage % 4 >= 2) unit_kind = 3;
         else unit_kind = 2;
       end
     end
@@ -41,7 +43,7 @@ module bcpr_fft_inv_latency_formal (
     integer stage;
     unit_half = 0;
     for (stage = 2; stage < STAGES; stage = stage + 1) begin
-      if (link == stage + (stage + 1) / 3) unit_half = (1 << stage) / LANES;
+      if (link == stage + stage / 4) unit_half = (1 << stage) / LANES;
     end
   endfunction
 
@@ -52,7 +54,7 @@ module bcpr_fft_inv_latency_formal (
       0: unit_pipe_len = 2;
       1: unit_pipe_len = 5;
       2: unit_pipe_len = 2;
-      default: unit_pipe_len = 4;
+      default: unit_pipe_len = 5;
     endcase
   endfunction
 
@@ -159,9 +161,9 @@ module bcpr_fft_inv_latency_formal (
   genvar stage;
   generate
     for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_view
-      localparam integer LINK = stage + (stage + 1) / 3;
+      localparam integer LINK = stage + stage / 4;
 
-      if (stage % 3 == 2) begin : g_twiddle
+      if (stage % 4 == 0 && stage > 0) begin : g_twiddle
         assign unit_pipe[LINK-1] = PIPE_W'({
           dut.g_stage[stage].g_twiddle.u_twiddle.m_valid,
           dut.g_stage[stage].g_twiddle.u_twiddle.valid_pipe_reg
@@ -171,20 +173,20 @@ module bcpr_fft_inv_latency_formal (
       end
 
       if (stage < 2) begin : g_lanes
-        assign unit_pipe[LINK] = PIPE_W'({
-          dut.g_stage[stage].g_lanes.u_stage.m_valid, dut.g_stage[stage].g_lanes.u_stage.valid_reg
-        });
+        assign unit_pipe[LINK] = PIPE_W'(dut.g_stage[stage].g_lanes.u_stage.valid_pipe_reg);
         assign unit_beat[LINK] = {HELD_W{1'b0}};
         assign unit_drain[LINK] = {HELD_W{1'b0}};
-      end else if ((stage + 1) % 3 == 2) begin : g_w8
+      end else if (stage % 4 >= 2) begin : g_rotate
         assign unit_pipe[LINK] = PIPE_W'({
-          dut.g_stage[stage].g_w8.u_stage.m_valid,
-          dut.g_stage[stage].g_w8.u_stage.op_valid_reg,
-          dut.g_stage[stage].g_w8.u_stage.take_pipe_reg[1],
-          dut.g_stage[stage].g_w8.u_stage.take_pipe_reg[0]
+          dut.g_stage[stage].g_rotate.u_stage.m_valid,
+          dut.g_stage[stage].g_rotate.u_stage.op_valid_reg,
+          dut.g_stage[stage].g_rotate.u_stage.take_pipe_reg[2],
+          dut.g_stage[stage].g_rotate.u_stage.take_pipe_reg[1],
+          dut.g_stage[stage].g_rotate.u_stage.take_pipe_reg[0]
         });
-        assign unit_beat[LINK] = HELD_W'(dut.g_stage[stage].g_w8.u_stage.u_ctrl.beat_reg);
-        assign unit_drain[LINK] = HELD_W'(dut.g_stage[stage].g_w8.u_stage.u_ctrl.drain_count_reg);
+        assign unit_beat[LINK] = HELD_W'(dut.g_stage[stage].g_rotate.u_stage.u_ctrl.beat_reg);
+        assign unit_drain[LINK] = HELD_W'(
+            dut.g_stage[stage].g_rotate.u_stage.u_ctrl.drain_count_reg);
       end else begin : g_sdf
         assign unit_pipe[LINK] = PIPE_W'({
           dut.g_stage[stage].g_sdf.u_stage.m_valid, dut.g_stage[stage].g_sdf.u_stage.op_valid_reg

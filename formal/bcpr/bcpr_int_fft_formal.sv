@@ -16,18 +16,22 @@ module bcpr_int_fft_formal (
   localparam [8:0] LAST_BEAT = BEATS - 1;
 
   // Input, square and intensity registers, the FFT core and the bin register.
-  // A delay-feedback stage takes 2, 4 or 5 cycles by its phase in its
-  // radix-2^3 group (2 in a group too short for W8 factors) after the block's
-  // last beat, and a stage inside the beat takes 2. This is 552 cycles at
-  // 2,048 points.
+  // A stage takes 5 cycles after the block's last beat where it carries a W8,
+  // W16 or twiddle factor (phases 1 to 3 of its radix-2^4 group, phase 2 only
+  // in a group that spans 16 points or more) and 2 elsewhere, inside the beat
+  // or not. This is 558 cycles at 2,048 points.
   function automatic integer core_latency();
     integer stage;
+    integer phase;
     integer total;
-    total = BEATS - 1 + 2 * 2;
-    for (stage = 0; stage < `BCPR_LOG2_NFFT - 2; stage = stage + 1) begin
-      if (stage % 3 == 2) total = total + 5;
-      else if (stage % 3 == 1 && (`BCPR_NFFT >> (stage - 1)) >= 8) total = total + 4;
-      else total = total + 2;
+    total = BEATS - 1;
+    for (stage = 0; stage < `BCPR_LOG2_NFFT; stage = stage + 1) begin
+      phase = stage % 4;
+      if (phase == 1 || phase == 3 || (phase == 2 && `BCPR_LOG2_NFFT - stage + 2 >= 4)) begin
+        total = total + 5;
+      end else begin
+        total = total + 2;
+      end
     end
     return total;
   endfunction

@@ -1,4 +1,4 @@
-// Elastic radix-2^3 decimation-in-frequency stage with delay feedback
+// Elastic radix-2^4 decimation-in-frequency stage with delay feedback
 `include "bcpr_shared_defines.vh"
 
 module bcpr_fft_dif_stage #(
@@ -16,22 +16,25 @@ module bcpr_fft_dif_stage #(
     output wire                 m_last
 );
 
+  localparam integer POS_W = `BCPR_LOG2_NFFT;
+  localparam integer LANE_BITS = $clog2(LANES);
   localparam integer HALF = (`BCPR_NFFT / 2) >> STAGE;
   localparam integer HALF_BEATS = HALF / LANES;
   localparam integer HALF_BIT = $clog2(HALF_BEATS);
-  localparam integer BEAT_W = $clog2(`BCPR_NFFT / LANES);
+  localparam integer BEAT_W = POS_W - LANE_BITS;
   localparam integer DIFF_W = W + 1;
   localparam integer ENTRY_W = 2 * DIFF_W;
 
-  // POSITION IN THE RADIX-2^3 GROUP
-  // Phase 0 opens a group, phase 1 carries the W8 factors and phase 2 the
-  // general twiddle. The group of the last two stages has no W8 factor.
-  localparam integer GROUP = 3 * (STAGE / 3);
+  // POSITION IN THE RADIX-2^4 GROUP
+  // Groups start at stages 0, 4 and 8. Phase 0 leaves -j, phase 1 carries the
+  // W8 factors, phase 2 the W16 factors and phase 3 the general twiddle. The
+  // last group has three stages, and its phase 2 has no factor.
+  localparam integer GROUP = 4 * (STAGE / 4);
   localparam integer PHASE = STAGE - GROUP;
-  localparam integer GROUP_SPAN = `BCPR_NFFT >> GROUP;
-  localparam integer USE_W8 = (PHASE == 1 && GROUP_SPAN >= 8) ? 1 : 0;
-  localparam integer USE_TWIDDLE = (PHASE == 2) ? 1 : 0;
-  localparam integer LATENCY = (USE_TWIDDLE != 0) ? 5 : ((USE_W8 != 0) ? 4 : 2);
+  localparam integer SPAN_BITS = POS_W - GROUP;
+  localparam integer USE_TWIDDLE = (PHASE == 3) ? 1 : 0;
+  localparam integer USE_ROTATE = (PHASE == 1 || (PHASE == 2 && SPAN_BITS >= 4)) ? 1 : 0;
+  localparam integer LATENCY = (USE_TWIDDLE != 0 || USE_ROTATE != 0) ? 5 : 2;
 
   // SEQUENCING
   wire              second_half;
@@ -76,17 +79,22 @@ module bcpr_fft_dif_stage #(
   assign m_last  = last_pipe_reg[LATENCY-1];
 
   // -J FOLDING
-  // Operands leave in position order, so the output beat gives the position
-  // bits k1, k2 and k3 of the group, for the fold here and the factors below.
+  // Operands leave in position order, so the output beat gives the bits k1
+  // to k4 of the group, for the fold here and the factors below. Bit
+  // HALF_BIT of the beat is the position bit of the half-span.
   wire fold;  // this beat's second operands are multiplied by -j
 
   generate
     if (PHASE == 1) begin : g_fold_k1
-      // second operands in the odd half of the group took -j in phase 0
+      // phase 0 left -j on k1 and k2 set
       assign fold = s_valid && second_half && out_beat[HALF_BIT+1];
-    end else if (PHASE == 2) begin : g_fold_m2
-      // phase 1 left -j on k3 with m = 2
+    end else if (PHASE == 2) begin : g_fold_w8
+      // phase 1 left -j on the W8 factor m = 2
       assign fold = s_valid && second_half && out_beat[HALF_BIT+1] && !out_beat[HALF_BIT+2];
+    end else if (PHASE == 3) begin : g_fold_w16
+      // phase 2 left -j on the W16 factor m = 4
+      assign fold = s_valid && second_half && out_beat[HALF_BIT+1] && !out_beat[HALF_BIT+2] &&
+          !out_beat[HALF_BIT+3];
     end else begin : g_no_fold
       assign fold = 1'b0;
     end
@@ -159,8 +167,12 @@ module bcpr_fft_dif_stage #(
       // FACTOR AND ROUNDING
       if (USE_TWIDDLE != 0) begin : g_twiddle
         wire [BEAT_W-1:0] next_beat = out_beat + 1'b1;
-        wire [2:0] k = {out_beat[HALF_BIT], out_beat[HALF_BIT+1], out_beat[HALF_BIT+2]};
-        wire [2:0] k_next = {next_beat[HALF_BIT], next_beat[HALF_BIT+1], next_beat[HALF_BIT+2]};
+        wire [3:0] k = {
+          out_beat[HALF_BIT], out_beat[HALF_BIT+1], out_beat[HALF_BIT+2], out_beat[HALF_BIT+3]
+        };
+        wire [3:0] k_next = {
+          next_beat[HALF_BIT], next_beat[HALF_BIT+1], next_beat[HALF_BIT+2], next_beat[HALF_BIT+3]
+        };
         wire restart;
 
         if (HALF_BIT > 0) begin : g_run
@@ -186,22 +198,41 @@ module bcpr_fft_dif_stage #(
             .result_re(out_re),
             .result_im(out_im)
         );
-      end else if (USE_W8 != 0) begin : g_w8
-        // k3 and k1 set, m = 1 + 2 k2, registered with the operand
-        reg scale_reg;
-        reg minus_reg;
+      end else if (USE_ROTATE != 0) begin : g_rotate
+        // W(256 m) on k3 set with m = k1 + 2 k2, or W(128 m) on k4 set with
+        // m = k1 + 2 k2 + 4 k3, registered with the operand. -j stays for the
+        // next stage, so W(512) counts as no factor here.
+        // The bit that selects a factor lies just below the half-span, in the
+        // lane number when the half-span is one beat.
+        wire below_half;
+        wire [2:0] m_next;
 
-        always @(posedge clk) begin
-          scale_reg <= op_valid && out_beat[HALF_BIT-1] && out_beat[HALF_BIT+1];
-          minus_reg <= out_beat[HALF_BIT];
+        if (HALF_BIT > 0) begin : g_beat_bit
+          assign below_half = out_beat[HALF_BIT-1];
+        end else begin : g_lane_bit
+          localparam integer LANE_HIGH = (lane >> (LANE_BITS - 1)) & 1;
+          assign below_half = (LANE_HIGH != 0);
         end
 
-        bcpr_fft_dif_w8 #(
+        if (PHASE == 1) begin : g_w8
+          wire [1:0] m8 = {out_beat[HALF_BIT], out_beat[HALF_BIT+1]};
+          assign m_next = (below_half && m8 != 2'd2) ? {m8, 1'b0} : 3'd0;
+        end else begin : g_w16
+          wire [2:0] m16 = {out_beat[HALF_BIT], out_beat[HALF_BIT+1], out_beat[HALF_BIT+2]};
+          assign m_next = (below_half && m16 != 3'd4) ? m16 : 3'd0;
+        end
+
+        reg [2:0] m_reg;
+
+        always @(posedge clk) begin
+          m_reg <= m_next;
+        end
+
+        bcpr_fft_dif_rotate #(
             .W(W)
-        ) u_w8 (
+        ) u_rotate (
             .clk      (clk),
-            .scale    (scale_reg),
-            .minus    (minus_reg),
+            .m        (m_reg),
             .v_re     (v_re),
             .v_im     (v_im),
             .result_re(out_re),

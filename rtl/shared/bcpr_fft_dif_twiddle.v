@@ -5,14 +5,14 @@ module bcpr_fft_dif_twiddle #(
     parameter integer LANES = 4,
     parameter integer LANE  = 0,
     parameter integer W     = `BCPR_FFT_W,
-    parameter integer GROUP = 0             // first stage of the radix-2^3 group
+    parameter integer GROUP = 0             // first stage of the radix-2^4 group
 ) (
     input  wire                clk,
     input  wire                rst_n,
     input  wire                advance,    // an operand enters this cycle
     input  wire                restart,    // the next operand starts a new half-span
-    input  wire        [  2:0] k,          // k1 + 2 k2 + 4 k3 of this operand
-    input  wire        [  2:0] k_next,     // and of the next one
+    input  wire        [  3:0] k,          // k1 + 2 k2 + 4 k3 + 8 k4 of this operand
+    input  wire        [  3:0] k_next,     // and of the next one
     input  wire signed [  W:0] v_re,       // exact butterfly output
     input  wire signed [  W:0] v_im,
     output wire signed [W-1:0] result_re,
@@ -30,11 +30,11 @@ module bcpr_fft_dif_twiddle #(
   localparam [ADDR_W-1:0] LANE_ADDR = LANE_INT[ADDR_W-1:0];
 
   // TWIDDLE ADDRESS
-  // q = n4 (k1 + 2 k2 + 4 k3) 2^GROUP grows by LANES k 2^GROUP per beat of a
-  // half-span and restarts at LANE k 2^GROUP, so no product of two counters
-  // is needed.
-  wire [ADDR_W-1:0] k_ext = {{(ADDR_W - 3) {1'b0}}, k};
-  wire [ADDR_W-1:0] k_next_ext = {{(ADDR_W - 3) {1'b0}}, k_next};
+  // q = n5 (k1 + 2 k2 + 4 k3 + 8 k4) 2^GROUP grows by LANES k 2^GROUP per
+  // beat of a half-span and restarts at LANE k 2^GROUP, so no product of two
+  // counters is needed.
+  wire [ADDR_W-1:0] k_ext = {{(ADDR_W - 4) {1'b0}}, k};
+  wire [ADDR_W-1:0] k_next_ext = {{(ADDR_W - 4) {1'b0}}, k_next};
   reg  [ADDR_W-1:0] addr_reg;
 
   always @(posedge clk) begin

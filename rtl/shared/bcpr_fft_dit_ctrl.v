@@ -3,13 +3,13 @@
 
 module bcpr_fft_dit_ctrl #(
     parameter integer HALF_BEATS = 256,  // half-span in beats
-    parameter integer SELECT_W   = 1     // top bits of the beat offset given out
+    parameter integer OFFSET_W   = 1     // top bits of the beat offset given out
 ) (
     input  wire                clk,
     input  wire                rst_n,
     input  wire                ev_valid,     // beat at the butterfly
     output wire                second_half,  // a beat at the butterfly is a second operand
-    output wire [SELECT_W-1:0] select,       // top bits of its beat within the half-span
+    output wire [OFFSET_W-1:0] offset,       // top bits of its beat within the half-span
     output wire                take          // the delay head leaves and a result is formed
 );
 
@@ -30,12 +30,10 @@ module bcpr_fft_dit_ctrl #(
   assign second_half = beat_reg[HALF_BIT];
 
   generate
-    if (HALF_BIT >= SELECT_W) begin : g_select
-      assign select = beat_reg[HALF_BIT-1-:SELECT_W];
-    end else if (HALF_BIT > 0) begin : g_select_short
-      assign select = {{(SELECT_W - HALF_BIT) {1'b0}}, beat_reg[HALF_BIT-1:0]};
-    end else begin : g_no_select
-      assign select = {SELECT_W{1'b0}};
+    if (HALF_BIT >= OFFSET_W) begin : g_offset
+      assign offset = beat_reg[HALF_BIT-1-:OFFSET_W];
+    end else begin : g_no_offset
+      assign offset = 1'b0;
     end
   endgenerate
 

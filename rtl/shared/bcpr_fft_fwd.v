@@ -1,4 +1,4 @@
-// Forward 2,048-point FFT, radix-2^3 decimation in frequency, elastic stages
+// Forward 2,048-point FFT, radix-2^4 decimation in frequency, elastic stages
 `include "bcpr_shared_defines.vh"
 
 module bcpr_fft_fwd #(
@@ -9,7 +9,7 @@ module bcpr_fft_fwd #(
     input  wire                 rst_n,
     input  wire                 in_valid,
     input  wire [LANES*2*W-1:0] in_data,
-    // Framing follows the beat count; the bound checker holds in_last to it
+    // framing follows the beat count, and the bound checker holds in_last to it
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                 in_last,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -23,10 +23,6 @@ module bcpr_fft_fwd #(
   localparam integer BEAT_STAGES = $clog2(LANES);
   localparam integer SDF_STAGES = STAGES - BEAT_STAGES;
   localparam integer BEAT_W = LANES * 2 * W;
-
-  // Cycles from in_last to out_last: 2,084 at LANES 1, 548 at LANES 4. A
-  // delay-feedback stage takes 2, 4 or 5 cycles by its phase in the radix-2^3
-  // group, and a stage inside a beat takes 2.
 
   // STAGE CHAIN
   wire [STAGES:0] chain_valid;
@@ -58,10 +54,10 @@ module bcpr_fft_fwd #(
             .m_last (chain_last[stage+1])
         );
       end else begin : g_beat
-        bcpr_fft_beat_stage #(
+        bcpr_fft_dif_lanes #(
             .LANES(LANES),
             .W    (W),
-            .HALF ((`BCPR_NFFT / 2) >> stage)
+            .STAGE(stage)
         ) u_stage (
             .clk    (clk),
             .rst_n  (rst_n),

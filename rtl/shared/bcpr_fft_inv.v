@@ -1,4 +1,4 @@
-// Inverse 2,048-point FFT, radix-2^3 decimation in time, elastic stages
+// Inverse 2,048-point FFT, radix-2^4 decimation in time, elastic stages
 `include "bcpr_shared_defines.vh"
 
 module bcpr_fft_inv #(
@@ -22,13 +22,12 @@ module bcpr_fft_inv #(
 
   localparam integer STAGES = `BCPR_LOG2_NFFT;
   localparam integer LANE_STAGES = $clog2(LANES);
-  localparam integer UNITS = STAGES + 3;  // with the twiddles before stages 2, 5 and 8
+  localparam integer UNITS = STAGES + (STAGES - 1) / 4;  // with the twiddles before stages 4 and 8
   localparam integer BEAT_W = TRANSFORMS * LANES * 2 * W;
   localparam integer BLOCK_BEAT_W = STAGES - LANE_STAGES;
 
   // UNIT CHAIN
-  // Stage s takes link s + (s + 1) / 3, and a twiddle sits in the link
-  // before stages 2, 5 and 8.
+  // Stage s takes link s, plus one after each twiddle before it.
   wire [UNITS:0] chain_valid;
   wire [(UNITS+1)*BEAT_W-1:0] chain_data;
 
@@ -38,16 +37,16 @@ module bcpr_fft_inv #(
   genvar stage;
   generate
     for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
-      localparam integer LINK = stage + (stage + 1) / 3;
-      // from stage 2 on, the place in the group of three: 0 plain, 1 j, 2 W8
-      localparam integer ROLE = (stage + 1) % 3;
-      localparam integer ROTATE = (stage == 1 || (stage > 1 && ROLE == 1)) ? 1 : 0;
+      localparam integer GROUP = 4 * (stage / 4);
+      localparam integer PHASE = stage - GROUP;
+      localparam integer LINK = stage + GROUP / 4;
 
-      if (stage % 3 == 2) begin : g_twiddle
+      if (PHASE == 0 && GROUP > 0) begin : g_twiddle
         bcpr_fft_inv_twiddle #(
             .LANES     (LANES),
             .W         (W),
-            .GROUP     (stage),
+            .GROUP     (GROUP),
+            .DIGITS    ((STAGES - GROUP < 4) ? STAGES - GROUP : 4),
             .TRANSFORMS(TRANSFORMS)
         ) u_twiddle (
             .clk    (clk),
@@ -63,7 +62,7 @@ module bcpr_fft_inv #(
         bcpr_fft_dit_lanes #(
             .LANES     (LANES),
             .W         (W),
-            .HALF      (1 << stage),
+            .STAGE     (stage),
             .TRANSFORMS(TRANSFORMS)
         ) u_stage (
             .clk    (clk),
@@ -73,11 +72,12 @@ module bcpr_fft_inv #(
             .m_valid(chain_valid[LINK+1]),
             .m_data (chain_data[(LINK+1)*BEAT_W+:BEAT_W])
         );
-      end else if (ROLE == 2 && stage > 1) begin : g_w8
-        bcpr_fft_dit_w8 #(
+      end else if (PHASE >= 2) begin : g_rotate
+        bcpr_fft_dit_rotate #(
             .LANES     (LANES),
             .W         (W),
             .STAGE     (stage),
+            .DIGITS    (PHASE),
             .TRANSFORMS(TRANSFORMS)
         ) u_stage (
             .clk    (clk),
@@ -92,7 +92,7 @@ module bcpr_fft_inv #(
             .LANES     (LANES),
             .W         (W),
             .STAGE     (stage),
-            .ROTATE    (ROTATE),
+            .ROTATE    (PHASE),
             .TRANSFORMS(TRANSFORMS)
         ) u_stage (
             .clk    (clk),

@@ -1,10 +1,11 @@
-// General twiddle of the inverse FFT between two radix-2^3 groups
+// General twiddle of the inverse FFT between two radix-2^4 groups
 `include "bcpr_shared_defines.vh"
 
 module bcpr_fft_inv_twiddle #(
     parameter integer LANES      = 4,
     parameter integer W          = `BCPR_IFFT_W,
-    parameter integer GROUP      = 2,             // first stage of the group that follows
+    parameter integer GROUP      = 4,             // first stage of the group that follows
+    parameter integer DIGITS     = 4,             // stages in that group
     parameter integer TRANSFORMS = 1              // transforms run in lockstep
 ) (
     input  wire                            clk,
@@ -21,22 +22,29 @@ module bcpr_fft_inv_twiddle #(
   localparam integer TW_W = `BCPR_TW_W;
   localparam integer UNIT_SHIFT = TW_W - 2;  // 1.0 = 2^14
   localparam integer PROD_W = W + TW_W + 1;
-  // q = n4 k 2,048 / L, with L = 2^(GROUP + 3)
-  localparam integer STEP_SHIFT = `BCPR_LOG2_NFFT - GROUP - 3;
-  localparam integer LOW_W = GROUP - LANE_BITS;  // beat bits of n4
-  localparam integer K_BIT = GROUP - LANE_BITS;  // beat bit of m3
+  // q = n k 2,048 / 2^(GROUP + DIGITS)
+  localparam integer STEP_SHIFT = `BCPR_LOG2_NFFT - GROUP - DIGITS;
+  localparam integer LOW_W = GROUP - LANE_BITS;  // beat bits of n
+  localparam integer K_BIT = GROUP - LANE_BITS;  // beat bit of d0
   localparam integer PIPE = 4;  // operand, pre-add, products and post-add, then rounding
 
   // POSITION
   // beat_reg is the beat about to arrive. Within a run of 2^GROUP points the
-  // digit k = m1 + 2 m2 + 4 m3 is fixed and q grows by k per point.
+  // reversed digit k (8 d0 + 4 d1 + 2 d2 + d3, or 4 d0 + 2 d1 + d2) is fixed
+  // and q grows by k per point.
   reg  [BEAT_W-1:0] beat_reg;
   wire [BEAT_W-1:0] beat_next = beat_reg + 1'b1;
-  wire [       2:0] k_now = {beat_reg[K_BIT], beat_reg[K_BIT+1], beat_reg[K_BIT+2]};
-  wire [       2:0] k_next = {beat_next[K_BIT], beat_next[K_BIT+1], beat_next[K_BIT+2]};
+  wire [DIGITS-1:0] k_now;
+  wire [DIGITS-1:0] k_next;
   wire              run_next;
 
+  genvar digit;
   generate
+    for (digit = 0; digit < DIGITS; digit = digit + 1) begin : g_digit
+      assign k_now[DIGITS-1-digit]  = beat_reg[K_BIT+digit];
+      assign k_next[DIGITS-1-digit] = beat_next[K_BIT+digit];
+    end
+
     if (LOW_W > 0) begin : g_runs
       assign run_next = (beat_next[LOW_W-1:0] == {LOW_W{1'b0}});
     end else begin : g_single_beat_runs
@@ -76,10 +84,11 @@ module bcpr_fft_inv_twiddle #(
       // The ROM is read at -q, because the rounded table gives E(q) = W(-q)
       // exactly, so that its sums serve the conjugate with no negation.
       localparam integer LANE_INT = lane;
-      wire [ADDR_W-1:0] k_wide = {{(ADDR_W - 3) {1'b0}}, k_next};
+      wire [ADDR_W-1:0] k_wide = {{(ADDR_W - DIGITS) {1'b0}}, k_next};
       wire [ADDR_W-1:0] lane_k = ((LANE_INT % 2) != 0 ? k_wide : {ADDR_W{1'b0}}) +
-          ((LANE_INT / 2) != 0 ? (k_wide << 1) : {ADDR_W{1'b0}});
-      wire [ADDR_W-1:0] step = {{(ADDR_W - 3) {1'b0}}, k_now} << (STEP_SHIFT + LANE_BITS);
+          (((LANE_INT / 2) % 2) != 0 ? (k_wide << 1) : {ADDR_W{1'b0}}) +
+          ((LANE_INT / 4) != 0 ? (k_wide << 2) : {ADDR_W{1'b0}});
+      wire [ADDR_W-1:0] step = {{(ADDR_W - DIGITS) {1'b0}}, k_now} << (STEP_SHIFT + LANE_BITS);
       reg [ADDR_W-1:0] addr_reg;
 
       always @(posedge clk) begin

@@ -191,7 +191,7 @@ module bcpr_int_fft_checker #(
   else $error("bin_first without bin_valid");
 
   // BLOCK LATENCY
-  localparam integer BIN_LAT = (LANES == 4) ? 552 : 2088;
+  localparam integer BIN_LAT = (LANES == 4) ? 558 : 2094;
 
   property p_bin_latency;
     @(posedge clk) disable iff (!rst_n || reset_cycle_reg) fft_in_valid && fft_in_last |-> ##BIN_LAT bin_last;
@@ -255,329 +255,411 @@ bind bcpr_int_fft bcpr_int_fft_checker #(
     .bin_valid   (bin_valid)
 );
 
-// FORWARD RADIX-2^3 COVERAGE
-// Each cover also keeps a count, printed at the end of the run as
-// "cover <instance>.<name> <count>", because the unit test fails on a cover
-// that was never reached.
+// COVER POINTS
+// Every point is counted and printed at the end as "cover <scope> <point>
+// hits <n>", and the unit tests fail on a point with no hits. A quadrant is
+// that of the operand a factor multiplies, 0 for re >= 0 and im >= 0, then
+// counterclockwise. A tie is a rounding input exactly halfway, kept when the
+// part above is even and raised when it is odd. The inverse checker uses the
+// same counters.
 
-module bcpr_fft_quadrant_count #(
-    parameter integer W = 18
+module bcpr_fft_cover_counter #(
+    parameter string  NAME  = "point",
+    parameter integer WIDTH = 8
 ) (
-    input wire                clk,
-    input wire                hit,
-    input wire signed [W-1:0] value_re,
-    input wire signed [W-1:0] value_im
+    input logic             clk,
+    input logic             rst_n,
+    input logic [WIDTH-1:0] events
 );
 
-  // quadrants as (re > 0, im >= 0) and its turns by j
-  wire [3:0] quadrant;
-  assign quadrant[0] = hit && (value_re > 0) && (value_im >= 0);
-  assign quadrant[1] = hit && (value_re <= 0) && (value_im > 0);
-  assign quadrant[2] = hit && (value_re < 0) && (value_im <= 0);
-  assign quadrant[3] = hit && (value_re >= 0) && (value_im < 0);
-
-  integer count [0:3];
-  integer index;
-
-  initial begin
-    for (index = 0; index < 4; index = index + 1) count[index] = 0;
-  end
+  longint unsigned total = 0;
 
   always @(posedge clk) begin
-    for (index = 0; index < 4; index = index + 1) begin
-      if (quadrant[index] === 1'b1) count[index] <= count[index] + 1;
-    end
+    if (rst_n) total <= total + $countones(events);
   end
 
-  c_quadrant_0 :
-  cover property (@(posedge clk) quadrant[0]);
-  c_quadrant_1 :
-  cover property (@(posedge clk) quadrant[1]);
-  c_quadrant_2 :
-  cover property (@(posedge clk) quadrant[2]);
-  c_quadrant_3 :
-  cover property (@(posedge clk) quadrant[3]);
-
-  final begin
-    for (index = 0; index < 4; index = index + 1)
-    $display("cover %m.quadrant_%0d %0d", index, count[index]);
-  end
+  final $display("cover %m %s hits %0d", NAME, total);
 
 endmodule
 
-module bcpr_fft_tie_count #(
-    parameter integer IN_W  = 19,
-    parameter integer SHIFT = 1
+// Counts for the four quadrants of the operands flagged in use.
+module bcpr_fft_quadrant_cover #(
+    parameter string  NAME          = "fold",
+    parameter integer W             = 18,
+    parameter integer PATHS         = 4,
+    parameter integer MOST_NEGATIVE = 1        // 1: also count -2^(W-1) in either part
 ) (
-    input wire            clk,
-    input wire            hit,
-    input wire [IN_W-1:0] value
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [    PATHS-1:0] use_path,
+    input logic [PATHS*2*W-1:0] operand
 );
 
-  // an exact half, rounded down to an even floor or up from an odd one
-  wire below_half_zero;
-  wire tie = hit && value[SHIFT-1] && below_half_zero;
-  wire tie_down = tie && !value[SHIFT];
-  wire tie_up = tie && value[SHIFT];
+  localparam logic [W-1:0] BOTTOM = {1'b1, {(W - 1) {1'b0}}};
 
-  integer down_count = 0;
-  integer up_count = 0;
+  logic [PATHS-1:0] in_quadrant[4];
+  logic [PATHS-1:0] most_negative;
 
+  always_comb begin
+    for (int path = 0; path < PATHS; path++) begin
+      automatic logic [W-1:0] re = operand[2*W*path+:W];
+      automatic logic [W-1:0] im = operand[2*W*path+W+:W];
+      in_quadrant[0][path] = use_path[path] && !re[W-1] && !im[W-1];
+      in_quadrant[1][path] = use_path[path] && re[W-1] && !im[W-1];
+      in_quadrant[2][path] = use_path[path] && re[W-1] && im[W-1];
+      in_quadrant[3][path] = use_path[path] && !re[W-1] && im[W-1];
+      most_negative[path]  = use_path[path] && (re == BOTTOM || im == BOTTOM);
+    end
+  end
+
+  genvar q;
   generate
-    if (SHIFT > 1) begin : g_sticky
-      assign below_half_zero = (value[SHIFT-2:0] == '0);
-    end else begin : g_no_sticky
-      assign below_half_zero = 1'b1;
+    for (q = 0; q < 4; q++) begin : g_quadrant
+      bcpr_fft_cover_counter #(
+          .NAME ($sformatf("%s_quadrant%0d", NAME, q)),
+          .WIDTH(PATHS)
+      ) u_count (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .events(in_quadrant[q])
+      );
+    end
+    if (MOST_NEGATIVE != 0) begin : g_most_negative
+      bcpr_fft_cover_counter #(
+          .NAME ($sformatf("%s_most_negative", NAME)),
+          .WIDTH(PATHS)
+      ) u_count (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .events(most_negative)
+      );
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (tie_down === 1'b1) down_count <= down_count + 1;
-    if (tie_up === 1'b1) up_count <= up_count + 1;
+endmodule
+
+// Counts the ties among rounding inputs whose guard bit is GUARD and whose
+// lower bits, if any, are summarized in a sticky bit at STICKY.
+module bcpr_fft_tie_cover #(
+    parameter integer IN_W   = 19,
+    parameter integer COUNT  = 8,
+    parameter integer GUARD  = 0,
+    parameter integer STICKY = -1   // -1: no bits below the guard
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  valid,
+    input logic [COUNT*IN_W-1:0] values
+);
+
+  logic [COUNT-1:0] tie_even;
+  logic [COUNT-1:0] tie_odd;
+
+  always_comb begin
+    for (int index = 0; index < COUNT; index++) begin
+      automatic logic [IN_W-1:0] value = values[IN_W*index+:IN_W];
+      automatic logic below = (STICKY < 0) ? 1'b0 : |(value & ((1 << (STICKY + 1)) - 1));
+      automatic logic tie = valid && value[GUARD] && !below;
+      tie_even[index] = tie && !value[GUARD+1];
+      tie_odd[index]  = tie && value[GUARD+1];
+    end
   end
 
-  c_tie_down :
-  cover property (@(posedge clk) tie_down);
-  c_tie_up :
-  cover property (@(posedge clk) tie_up);
+  bcpr_fft_cover_counter #(
+      .NAME ("tie_even"),
+      .WIDTH(COUNT)
+  ) u_tie_even (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .events(tie_even)
+  );
 
-  final begin
-    $display("cover %m.tie_down %0d", down_count);
-    $display("cover %m.tie_up %0d", up_count);
-  end
+  bcpr_fft_cover_counter #(
+      .NAME ("tie_odd"),
+      .WIDTH(COUNT)
+  ) u_tie_odd (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .events(tie_odd)
+  );
 
 endmodule
+
+// Constant factors m = 1 to 7 of a rotation, each by quadrant of the exact
+// operand, the most negative butterfly result, -2^W, under any factor, and
+// the ties of the rounding by 2^15.
+module bcpr_fft_rotate_cover #(
+    parameter integer W       = 18,
+    parameter integer PATHS   = 4,
+    parameter integer FACTORS = 8'b1110_1110  // the factors m that occur
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      valid,
+    input logic [       3*PATHS-1:0] m,
+    input logic [ PATHS*2*(W+1)-1:0] operand,
+    input logic                      product_valid,
+    input logic [PATHS*2*(W+16)-1:0] product
+);
+
+  logic [PATHS-1:0] rotated;
+  logic [PATHS-1:0] with_factor[8];
+
+  always_comb begin
+    for (int path = 0; path < PATHS; path++) begin
+      rotated[path] = valid && (m[3*path+:3] != 3'd0);
+      for (int factor = 0; factor < 8; factor++) begin
+        with_factor[factor][path] = valid && (m[3*path+:3] == factor);
+      end
+    end
+  end
+
+  genvar factor;
+  generate
+    for (factor = 1; factor < 8; factor++) begin : g_factor
+      if (FACTORS[factor]) begin : g_used
+        bcpr_fft_quadrant_cover #(
+            .NAME         ($sformatf("m%0d", factor)),
+            .W            (W + 1),
+            .PATHS        (PATHS),
+            .MOST_NEGATIVE(0)
+        ) u_factor (
+            .clk     (clk),
+            .rst_n   (rst_n),
+            .use_path(with_factor[factor]),
+            .operand (operand)
+        );
+      end
+    end
+  endgenerate
+
+  bcpr_fft_quadrant_cover #(
+      .NAME ("rotated"),
+      .W    (W + 1),
+      .PATHS(PATHS)
+  ) u_rotated (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .use_path(rotated),
+      .operand (operand)
+  );
+
+  bcpr_fft_tie_cover #(
+      .IN_W  (W + 16),
+      .COUNT (2 * PATHS),
+      .GUARD (14),
+      .STICKY(13)
+  ) u_ties (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .valid (product_valid),
+      .values(product)
+  );
+
+endmodule
+
+// FORWARD STAGES
+// -j folded into a second operand, by quadrant and with the most negative
+// code, the ties of the halving stages and the rotations of the W8 and W16
+// stages
 
 module bcpr_fft_dif_cover #(
     parameter integer LANES = 4,
     parameter integer W     = 18,
     parameter integer STAGE = 0
 ) (
-    input wire                     clk,
-    input wire                     rst_n,
-    input wire                     fold,
-    input wire [    LANES*2*W-1:0] s_data,
-    input wire                     op_valid_reg,
-    input wire [LANES*2*(W+1)-1:0] op_data
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     fold,
+    input logic [    LANES*2*W-1:0] s_data,
+    input logic [              4:0] valid_pipe,
+    input logic [LANES*2*(W+1)-1:0] op_data
 );
 
-  localparam integer GROUP = 3 * (STAGE / 3);
+  localparam integer GROUP = (STAGE < 8) ? 4 * (STAGE / 4) : 8;
   localparam integer PHASE = STAGE - GROUP;
-  localparam integer GROUP_SPAN = 2048 >> GROUP;
-  localparam integer HALVES = (PHASE == 0 || (PHASE == 1 && GROUP_SPAN < 8)) ? 1 : 0;
-  localparam logic signed [W-1:0] MOST_NEGATIVE = {1'b1, {(W - 1) {1'b0}}};
+  localparam integer USE_TWIDDLE = (PHASE == 3) ? 1 : 0;
+  localparam integer USE_ROTATE = (PHASE == 1 || (PHASE == 2 && GROUP < 8)) ? 1 : 0;
+  localparam integer FACTORS = (PHASE == 1) ? 8'b0100_0100 : 8'b1110_1110;
 
   genvar lane;
   generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire signed [W-1:0] c_re = s_data[2*W*lane+:W];
-      wire signed [W-1:0] c_im = s_data[2*W*lane+W+:W];
+    if (PHASE != 0) begin : g_fold
+      bcpr_fft_quadrant_cover #(
+          .NAME ("fold"),
+          .W    (W),
+          .PATHS(LANES)
+      ) u_fold (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .use_path({LANES{fold}}),
+          .operand (s_data)
+      );
+    end
 
-      if (PHASE != 0) begin : g_fold
-        // the second operand that -j multiplies, and the code it cannot negate
-        wire most_negative = rst_n && fold && (c_re == MOST_NEGATIVE || c_im == MOST_NEGATIVE);
-        integer most_negative_count = 0;
+    if (USE_ROTATE != 0) begin : g_rotate
+      logic [3*LANES-1:0] m;
+      logic [LANES*2*(W+16)-1:0] product;
 
-        always @(posedge clk) begin
-          if (most_negative === 1'b1) most_negative_count <= most_negative_count + 1;
-        end
-
-        c_fold_most_negative :
-        cover property (@(posedge clk) most_negative);
-
-        final $display("cover %m.fold_most_negative %0d", most_negative_count);
-
-        bcpr_fft_quadrant_count #(
-            .W(W)
-        ) u_fold (
-            .clk     (clk),
-            .hit     (rst_n && fold),
-            .value_re(c_re),
-            .value_im(c_im)
-        );
+      for (lane = 0; lane < LANES; lane++) begin : g_lane
+        assign m[3*lane+:3] = bcpr_fft_dif_stage.g_lane[lane].g_rotate.m_reg;
+        assign product[2*(W+16)*lane+:W+16] =
+            bcpr_fft_dif_stage.g_lane[lane].g_rotate.u_rotate.prod_re;
+        assign product[2*(W+16)*lane+W+16+:W+16] =
+            bcpr_fft_dif_stage.g_lane[lane].g_rotate.u_rotate.prod_im;
       end
 
-      if (HALVES != 0) begin : g_halve
-        bcpr_fft_tie_count #(
-            .IN_W (W + 1),
-            .SHIFT(1)
-        ) u_tie_re (
-            .clk  (clk),
-            .hit  (rst_n && op_valid_reg),
-            .value(op_data[2*(W+1)*lane+:W+1])
-        );
-
-        bcpr_fft_tie_count #(
-            .IN_W (W + 1),
-            .SHIFT(1)
-        ) u_tie_im (
-            .clk  (clk),
-            .hit  (rst_n && op_valid_reg),
-            .value(op_data[2*(W+1)*lane+W+1+:W+1])
-        );
-      end
+      bcpr_fft_rotate_cover #(
+          .W      (W),
+          .PATHS  (LANES),
+          .FACTORS(FACTORS)
+      ) u_rotate (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .valid        (valid_pipe[0]),
+          .m            (m),
+          .operand      (op_data),
+          .product_valid(valid_pipe[3]),
+          .product      (product)
+      );
+    end else if (USE_TWIDDLE == 0) begin : g_halve
+      bcpr_fft_tie_cover #(
+          .IN_W (W + 1),
+          .COUNT(2 * LANES),
+          .GUARD(0)
+      ) u_ties (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .valid (valid_pipe[0]),
+          .values(op_data)
+      );
     end
   endgenerate
-
-endmodule
-
-module bcpr_fft_dif_w8_cover #(
-    parameter integer W = 18,
-    parameter integer PROD_W = W + 17
-) (
-    input wire                     clk,
-    input wire                     scale,
-    input wire                     minus,
-    input wire signed [       W:0] v_re,
-    input wire signed [       W:0] v_im,
-    input wire                     scale_pre_reg,
-    input wire        [PROD_W-1:0] prod_re_reg,
-    input wire        [PROD_W-1:0] prod_im_reg
-);
-
-  reg scale_prod_reg = 1'b0;
-
-  always @(posedge clk) scale_prod_reg <= scale_pre_reg;
-
-  // the value that (K, -K) and (-K, -K) multiply
-  bcpr_fft_quadrant_count #(
-      .W(W + 1)
-  ) u_m1 (
-      .clk     (clk),
-      .hit     (scale && !minus),
-      .value_re(v_re),
-      .value_im(v_im)
-  );
-
-  bcpr_fft_quadrant_count #(
-      .W(W + 1)
-  ) u_m3 (
-      .clk     (clk),
-      .hit     (scale && minus),
-      .value_re(v_re),
-      .value_im(v_im)
-  );
-
-  // ties of the products by K
-  bcpr_fft_tie_count #(
-      .IN_W (PROD_W),
-      .SHIFT(15)
-  ) u_tie_re (
-      .clk  (clk),
-      .hit  (scale_prod_reg),
-      .value(prod_re_reg)
-  );
-
-  bcpr_fft_tie_count #(
-      .IN_W (PROD_W),
-      .SHIFT(15)
-  ) u_tie_im (
-      .clk  (clk),
-      .hit  (scale_prod_reg),
-      .value(prod_im_reg)
-  );
 
 endmodule
 
 module bcpr_fft_dif_twiddle_cover #(
     parameter integer PROD_W = 36
 ) (
-    input wire              clk,
-    input wire              rst_n,
-    input wire              advance,
-    input wire [PROD_W-1:0] prod_re,
-    input wire [PROD_W-1:0] prod_im
+    input logic              clk,
+    input logic              rst_n,
+    input logic              advance,
+    input logic [PROD_W-1:0] prod_re,
+    input logic [PROD_W-1:0] prod_im
 );
 
   // operand register, pre-add, products, post-add
-  reg [3:0] advance_pipe_reg = 4'd0;
+  logic [3:0] advance_pipe_reg = 4'd0;
 
   always @(posedge clk) advance_pipe_reg <= {advance_pipe_reg[2:0], rst_n && advance};
 
-  bcpr_fft_tie_count #(
-      .IN_W (PROD_W),
-      .SHIFT(15)
-  ) u_tie_re (
-      .clk  (clk),
-      .hit  (advance_pipe_reg[3]),
-      .value(prod_re)
-  );
-
-  bcpr_fft_tie_count #(
-      .IN_W (PROD_W),
-      .SHIFT(15)
-  ) u_tie_im (
-      .clk  (clk),
-      .hit  (advance_pipe_reg[3]),
-      .value(prod_im)
+  bcpr_fft_tie_cover #(
+      .IN_W  (PROD_W),
+      .COUNT (2),
+      .GUARD (14),
+      .STICKY(13)
+  ) u_ties (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .valid (advance_pipe_reg[3]),
+      .values({prod_im, prod_re})
   );
 
 endmodule
 
-module bcpr_fft_beat_cover #(
-    parameter integer LANES   = 4,
-    parameter integer W       = 18,
-    parameter integer HALF    = 1,
-    parameter integer INVERSE = 0
+// Stages inside a beat: stage 9 folds on position bit 2 and carries the W8
+// factors, stage 10 folds on position bits 1 and 2.
+module bcpr_fft_dif_lanes_cover #(
+    parameter integer LANES = 4,
+    parameter integer W     = 18,
+    parameter integer STAGE = 10
 ) (
-    input wire                     clk,
-    input wire                     rst_n,
-    input wire                     s_valid,
-    input wire [    LANES*2*W-1:0] s_data,
-    input wire                     valid_reg,
-    input wire [LANES*2*(W+1)-1:0] sum_data
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [          4:0] valid_pipe,
+    input logic                 s_valid,
+    input logic [LANES*2*W-1:0] s_data
 );
 
-  localparam logic signed [W-1:0] MOST_NEGATIVE = {1'b1, {(W - 1) {1'b0}}};
+  localparam integer HALF = 1024 >> STAGE;
+  localparam integer PAIRS = LANES / 2;
+  localparam integer PHASE = STAGE - 8;
 
-  genvar lane;
+  logic [PAIRS-1:0] fold;
+  logic [PAIRS*2*W-1:0] second;
+  logic [LANES*2*(W+1)-1:0] sums;
+
+  genvar pair;
   generate
-    if (INVERSE == 0) begin : g_forward
-      if (HALF == 1) begin : g_fold
-        // position 3 of every four carries the -j of the half-span 2 stage
-        wire signed [W-1:0] c_re = s_data[2*W*3+:W];
-        wire signed [W-1:0] c_im = s_data[2*W*3+W+:W];
-        wire most_negative = rst_n && s_valid && (c_re == MOST_NEGATIVE || c_im == MOST_NEGATIVE);
-        integer most_negative_count = 0;
+    for (pair = 0; pair < PAIRS; pair++) begin : g_pair
+      localparam integer LO = (pair / HALF) * 2 * HALF + pair % HALF;
+      localparam integer HI = LO + HALF;
+      assign fold[pair] = s_valid && bcpr_fft_dif_lanes.g_pair[pair].fold;
+      assign second[2*W*pair+:2*W] = s_data[2*W*HI+:2*W];
+      assign sums[2*(W+1)*LO+:2*(W+1)] = {
+        bcpr_fft_dif_lanes.g_pair[pair].lo_im_reg, bcpr_fft_dif_lanes.g_pair[pair].lo_re_reg
+      };
+      assign sums[2*(W+1)*HI+:2*(W+1)] = {
+        bcpr_fft_dif_lanes.g_pair[pair].hi_im_reg, bcpr_fft_dif_lanes.g_pair[pair].hi_re_reg
+      };
+    end
 
-        always @(posedge clk) begin
-          if (most_negative === 1'b1) most_negative_count <= most_negative_count + 1;
-        end
+    if (PHASE != 0) begin : g_fold
+      bcpr_fft_quadrant_cover #(
+          .NAME ("fold"),
+          .W    (W),
+          .PATHS(PAIRS)
+      ) u_fold (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .use_path(fold),
+          .operand (second)
+      );
+    end
 
-        c_fold_most_negative :
-        cover property (@(posedge clk) most_negative);
+    if (PHASE == 1) begin : g_rotate
+      logic [3*LANES-1:0] m;
+      logic [LANES*2*(W+16)-1:0] product;
 
-        final $display("cover %m.fold_most_negative %0d", most_negative_count);
-
-        bcpr_fft_quadrant_count #(
-            .W(W)
-        ) u_fold (
-            .clk     (clk),
-            .hit     (rst_n && s_valid),
-            .value_re(c_re),
-            .value_im(c_im)
-        );
+      for (pair = 0; pair < PAIRS; pair++) begin : g_point
+        localparam integer LO = (pair / HALF) * 2 * HALF + pair % HALF;
+        localparam integer HI = LO + HALF;
+        assign m[3*LO+:3] = bcpr_fft_dif_lanes.g_pair[pair].g_side[0].g_rotate.m_reg;
+        assign m[3*HI+:3] = bcpr_fft_dif_lanes.g_pair[pair].g_side[1].g_rotate.m_reg;
+        assign product[2*(W+16)*LO+:2*(W+16)] = {
+          bcpr_fft_dif_lanes.g_pair[pair].g_side[0].g_rotate.u_rotate.prod_im,
+          bcpr_fft_dif_lanes.g_pair[pair].g_side[0].g_rotate.u_rotate.prod_re
+        };
+        assign product[2*(W+16)*HI+:2*(W+16)] = {
+          bcpr_fft_dif_lanes.g_pair[pair].g_side[1].g_rotate.u_rotate.prod_im,
+          bcpr_fft_dif_lanes.g_pair[pair].g_side[1].g_rotate.u_rotate.prod_re
+        };
       end
 
-      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-        bcpr_fft_tie_count #(
-            .IN_W (W + 1),
-            .SHIFT(1)
-        ) u_tie_re (
-            .clk  (clk),
-            .hit  (rst_n && valid_reg),
-            .value(sum_data[2*(W+1)*lane+:W+1])
-        );
-
-        bcpr_fft_tie_count #(
-            .IN_W (W + 1),
-            .SHIFT(1)
-        ) u_tie_im (
-            .clk  (clk),
-            .hit  (rst_n && valid_reg),
-            .value(sum_data[2*(W+1)*lane+W+1+:W+1])
-        );
-      end
+      bcpr_fft_rotate_cover #(
+          .W      (W),
+          .PATHS  (LANES),
+          .FACTORS(8'b0100_0100)
+      ) u_rotate (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .valid        (valid_pipe[0]),
+          .m            (m),
+          .operand      (sums),
+          .product_valid(valid_pipe[3]),
+          .product      (product)
+      );
+    end else begin : g_halve
+      bcpr_fft_tie_cover #(
+          .IN_W (W + 1),
+          .COUNT(2 * LANES),
+          .GUARD(0)
+      ) u_ties (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .valid (valid_pipe[0]),
+          .values(sums)
+      );
     end
   endgenerate
 
@@ -600,26 +682,12 @@ bind bcpr_fft_dif_stage bcpr_fft_dif_cover #(
     .W    (W),
     .STAGE(STAGE)
 ) u_fft_dif_cover (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .fold        (fold),
-    .s_data      (s_data),
-    .op_valid_reg(valid_pipe_reg[0]),
-    .op_data     (op_data)
-);
-
-bind bcpr_fft_dif_w8 bcpr_fft_dif_w8_cover #(
-    .W     (W),
-    .PROD_W(PROD_W)
-) u_fft_dif_w8_cover (
-    .clk          (clk),
-    .scale        (scale),
-    .minus        (minus),
-    .v_re         (v_re),
-    .v_im         (v_im),
-    .scale_pre_reg(scale_pre_reg),
-    .prod_re_reg  (prod_re_reg),
-    .prod_im_reg  (prod_im_reg)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .fold      (fold),
+    .s_data    (s_data),
+    .valid_pipe(5'(valid_pipe_reg)),
+    .op_data   (op_data)
 );
 
 bind bcpr_fft_dif_twiddle bcpr_fft_dif_twiddle_cover #(
@@ -632,16 +700,14 @@ bind bcpr_fft_dif_twiddle bcpr_fft_dif_twiddle_cover #(
     .prod_im(prod_im)
 );
 
-bind bcpr_fft_beat_stage bcpr_fft_beat_cover #(
-    .LANES  (LANES),
-    .W      (W),
-    .HALF   (HALF),
-    .INVERSE(0)
-) u_fft_beat_cover (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .s_valid  (s_valid),
-    .s_data   (s_data),
-    .valid_reg(valid_reg),
-    .sum_data (sum_data)
+bind bcpr_fft_dif_lanes bcpr_fft_dif_lanes_cover #(
+    .LANES(LANES),
+    .W    (W),
+    .STAGE(STAGE)
+) u_fft_dif_lanes_cover (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .valid_pipe(5'(valid_pipe_reg)),
+    .s_valid   (s_valid),
+    .s_data    (s_data)
 );

@@ -38,134 +38,8 @@ bind bcpr_fft_dit_ctrl bcpr_fft_dit_ctrl_checker #(
     .drain      (drain)
 );
 
-// QUADRANT AND ROUNDING COVER POINTS
-// Every point is counted and printed at the end as "cover <scope> <point>
-// hits <n>", and the unit test fails on a point with no hits. A quadrant is
-// that of the operand a factor multiplies, 0 for re >= 0 and im >= 0, then
-// counterclockwise. A tie is a rounding input exactly halfway, kept when the
-// part above is even and raised when it is odd.
-
-module bcpr_fft_inv_cover_counter #(
-    parameter string  NAME  = "point",
-    parameter integer WIDTH = 8
-) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic [WIDTH-1:0] events
-);
-
-  longint unsigned total = 0;
-
-  always @(posedge clk) begin
-    if (rst_n) total <= total + $countones(events);
-  end
-
-  final $display("cover %m %s hits %0d", NAME, total);
-
-endmodule
-
-// Counts for the four quadrants of the operands flagged in use.
-module bcpr_fft_inv_quadrant_cover #(
-    parameter string  NAME          = "j",
-    parameter integer W             = 24,
-    parameter integer PATHS         = 4,
-    parameter integer MOST_NEGATIVE = 1     // 1: also count -2^(W-1) in either part
-) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic [    PATHS-1:0] use_path,
-    input logic [PATHS*2*W-1:0] operand
-);
-
-  localparam logic [W-1:0] BOTTOM = {1'b1, {(W - 1) {1'b0}}};
-
-  logic [PATHS-1:0] in_quadrant[4];
-  logic [PATHS-1:0] most_negative;
-
-  always_comb begin
-    for (int path = 0; path < PATHS; path++) begin
-      automatic logic [W-1:0] re = operand[2*W*path+:W];
-      automatic logic [W-1:0] im = operand[2*W*path+W+:W];
-      in_quadrant[0][path] = use_path[path] && !re[W-1] && !im[W-1];
-      in_quadrant[1][path] = use_path[path] && re[W-1] && !im[W-1];
-      in_quadrant[2][path] = use_path[path] && re[W-1] && im[W-1];
-      in_quadrant[3][path] = use_path[path] && !re[W-1] && im[W-1];
-      most_negative[path]  = use_path[path] && (re == BOTTOM || im == BOTTOM);
-    end
-  end
-
-  genvar q;
-  generate
-    for (q = 0; q < 4; q++) begin : g_quadrant
-      bcpr_fft_inv_cover_counter #(
-          .NAME ($sformatf("%s_quadrant%0d", NAME, q)),
-          .WIDTH(PATHS)
-      ) u_count (
-          .clk   (clk),
-          .rst_n (rst_n),
-          .events(in_quadrant[q])
-      );
-    end
-    if (MOST_NEGATIVE != 0) begin : g_most_negative
-      bcpr_fft_inv_cover_counter #(
-          .NAME ($sformatf("%s_most_negative", NAME)),
-          .WIDTH(PATHS)
-      ) u_count (
-          .clk   (clk),
-          .rst_n (rst_n),
-          .events(most_negative)
-      );
-    end
-  endgenerate
-
-endmodule
-
-// Counts the ties among rounding inputs whose guard bit is GUARD and whose
-// lower bits, if any, are summarized in a sticky bit at STICKY.
-module bcpr_fft_inv_tie_cover #(
-    parameter integer IN_W   = 25,
-    parameter integer COUNT  = 8,
-    parameter integer GUARD  = 0,
-    parameter integer STICKY = -1   // -1: no bits below the guard
-) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  valid,
-    input logic [COUNT*IN_W-1:0] values
-);
-
-  logic [COUNT-1:0] tie_even;
-  logic [COUNT-1:0] tie_odd;
-
-  always_comb begin
-    for (int index = 0; index < COUNT; index++) begin
-      automatic logic [IN_W-1:0] value = values[IN_W*index+:IN_W];
-      automatic logic below = (STICKY < 0) ? 1'b0 : |(value & ((1 << (STICKY + 1)) - 1));
-      automatic logic tie = valid && value[GUARD] && !below;
-      tie_even[index] = tie && !value[GUARD+1];
-      tie_odd[index]  = tie && value[GUARD+1];
-    end
-  end
-
-  bcpr_fft_inv_cover_counter #(
-      .NAME ("tie_even"),
-      .WIDTH(COUNT)
-  ) u_tie_even (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .events(tie_even)
-  );
-
-  bcpr_fft_inv_cover_counter #(
-      .NAME ("tie_odd"),
-      .WIDTH(COUNT)
-  ) u_tie_odd (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .events(tie_odd)
-  );
-
-endmodule
+// COVER POINTS
+// The counters, quadrant and tie covers are those of the forward checker.
 
 // j stages, and the ties of the plain ones
 module bcpr_fft_dit_stage_cover #(
@@ -179,7 +53,6 @@ module bcpr_fft_dit_stage_cover #(
     input logic                            s_valid,
     input logic [TRANSFORMS*LANES*2*W-1:0] s_data,
     input logic                            second_half,
-    input logic                            rotate,
     input logic                            op_valid
 );
 
@@ -187,27 +60,29 @@ module bcpr_fft_dit_stage_cover #(
   localparam integer SUM_W = W + 1;
 
   logic [PATHS*2*SUM_W-1:0] rounding;
+  logic [PATHS-1:0] rotated;
 
   genvar path;
   generate
     for (path = 0; path < PATHS; path++) begin : g_path
       assign rounding[2*SUM_W*path+:2*SUM_W] = bcpr_fft_dit_stage.g_path[path].op_reg;
+      assign rotated[path] = s_valid && second_half && bcpr_fft_dit_stage.g_path[path].rotate;
     end
     if (ROTATE != 0) begin : g_rotate
-      bcpr_fft_inv_quadrant_cover #(
+      bcpr_fft_quadrant_cover #(
           .NAME ("j"),
           .W    (W),
           .PATHS(PATHS)
       ) u_j (
           .clk     (clk),
           .rst_n   (rst_n),
-          .use_path({PATHS{s_valid && second_half && rotate}}),
+          .use_path(rotated),
           .operand (s_data)
       );
     end
   endgenerate
 
-  bcpr_fft_inv_tie_cover #(
+  bcpr_fft_tie_cover #(
       .IN_W (SUM_W),
       .COUNT(2 * PATHS),
       .GUARD(0)
@@ -220,10 +95,12 @@ module bcpr_fft_dit_stage_cover #(
 
 endmodule
 
-// W8 stages: each factor by quadrant, and the ties
-module bcpr_fft_dit_w8_cover #(
+// W8 and W16 stages: each factor by quadrant, the most negative code under
+// any factor, and the ties
+module bcpr_fft_dit_rotate_cover #(
     parameter integer LANES      = 4,
     parameter integer W          = 24,
+    parameter integer DIGITS     = 2,
     parameter integer TRANSFORMS = 1,
     parameter integer PART_W     = 27
 ) (
@@ -232,38 +109,58 @@ module bcpr_fft_dit_w8_cover #(
     input logic                            s_valid,
     input logic [TRANSFORMS*LANES*2*W-1:0] s_data,
     input logic                            second_half,
-    input logic [                     1:0] select,
     input logic                            op_valid
 );
 
   localparam integer PATHS = TRANSFORMS * LANES;
 
   logic [PATHS*2*PART_W-1:0] rounding;
+  logic [PATHS-1:0] with_factor[8];
+  logic [PATHS-1:0] rotated;
 
   genvar path;
   genvar factor;
   generate
     for (path = 0; path < PATHS; path++) begin : g_path
-      assign rounding[2*PART_W*path+:PART_W] = bcpr_fft_dit_w8.g_path[path].g_part[0].op_reg;
-      assign rounding[2*PART_W*path+PART_W+:PART_W] = bcpr_fft_dit_w8.g_path[path].g_part[1].op_reg;
+      wire [2:0] m = bcpr_fft_dit_rotate.g_path[path].m;
+      assign rounding[2*PART_W*path+:PART_W] = bcpr_fft_dit_rotate.g_path[path].g_part[0].op_reg;
+      assign rounding[2*PART_W*path+PART_W+:PART_W] =
+          bcpr_fft_dit_rotate.g_path[path].g_part[1].op_reg;
+      assign rotated[path] = s_valid && second_half && (m != 3'd0);
+      for (factor = 0; factor < 8; factor++) begin : g_factor
+        assign with_factor[factor][path] = s_valid && second_half && (m == factor);
+      end
     end
-    // m = 1 (K, K), 2 j, 3 (-K, K)
-    for (factor = 1; factor < 4; factor++) begin : g_factor
-      bcpr_fft_inv_quadrant_cover #(
-          .NAME         ($sformatf("w8_m%0d", factor)),
-          .W            (W),
-          .PATHS        (PATHS),
-          .MOST_NEGATIVE(factor == 2)
-      ) u_factor (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .use_path({PATHS{s_valid && second_half && select == factor}}),
-          .operand (s_data)
-      );
+    // m = 2, 4, 6 for W8 (E(256), j, E(768)), 1 to 7 for W16
+    for (factor = 1; factor < 8; factor++) begin : g_factor
+      if (DIGITS == 3 || factor % 2 == 0) begin : g_used
+        bcpr_fft_quadrant_cover #(
+            .NAME         ($sformatf("m%0d", factor)),
+            .W            (W),
+            .PATHS        (PATHS),
+            .MOST_NEGATIVE(0)
+        ) u_factor (
+            .clk     (clk),
+            .rst_n   (rst_n),
+            .use_path(with_factor[factor]),
+            .operand (s_data)
+        );
+      end
     end
   endgenerate
 
-  bcpr_fft_inv_tie_cover #(
+  bcpr_fft_quadrant_cover #(
+      .NAME ("rotated"),
+      .W    (W),
+      .PATHS(PATHS)
+  ) u_rotated (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .use_path(rotated),
+      .operand (s_data)
+  );
+
+  bcpr_fft_tie_cover #(
       .IN_W  (PART_W),
       .COUNT (2 * PATHS),
       .GUARD (1),
@@ -277,62 +174,103 @@ module bcpr_fft_dit_w8_cover #(
 
 endmodule
 
-// the j of stage 1 inside a beat, and the ties of both in-beat stages
+// the j of stage 1 and the W8 factors of stage 2 inside a beat, counted as
+// in the delay-feedback stages, and the ties of every stage inside a beat
 module bcpr_fft_dit_lanes_cover #(
     parameter integer LANES      = 4,
     parameter integer W          = 24,
-    parameter integer HALF       = 1,
+    parameter integer STAGE      = 0,
     parameter integer TRANSFORMS = 1
 ) (
     input logic                            clk,
     input logic                            rst_n,
     input logic                            s_valid,
     input logic [TRANSFORMS*LANES*2*W-1:0] s_data,
-    input logic                            sum_valid
+    input logic [                     4:0] valid_pipe
 );
 
+  localparam integer HALF = 1 << STAGE;
   localparam integer PAIRS = TRANSFORMS * LANES / 2;
-  localparam integer SUM_W = W + 1;
+  localparam integer SUM_W = (STAGE == 2) ? W + 16 : W + 1;
 
   logic [PAIRS*4*SUM_W-1:0] rounding;
-  logic [TRANSFORMS*LANES-1:0] rotated;
+  logic [PAIRS-1:0] with_factor[8];
+  logic [PAIRS-1:0] rotated;
+  logic [PAIRS*2*W-1:0] second;
 
   genvar pair;
   genvar part;
+  genvar factor;
   generate
     for (pair = 0; pair < PAIRS; pair++) begin : g_pair
       localparam integer OFFSET = pair % HALF;
       localparam integer HI = (pair / HALF) * 2 * HALF + OFFSET + HALF;
+      // second operand at offset i takes E(1024 i / HALF)
+      localparam integer FACTOR = 8 * OFFSET / HALF;
+      assign second[2*W*pair+:2*W] = s_data[2*W*HI+:2*W];
+      assign rotated[pair] = s_valid && (FACTOR != 0);
+      for (factor = 0; factor < 8; factor++) begin : g_factor
+        assign with_factor[factor][pair] = s_valid && (FACTOR == factor);
+      end
       for (part = 0; part < 4; part++) begin : g_part
-        assign rounding[SUM_W*(4*pair+part)+:SUM_W] = bcpr_fft_dit_lanes.g_pair[pair].sum_reg[part];
+        if (STAGE == 2) begin : g_rotate
+          assign rounding[SUM_W*(4*pair+part)+:SUM_W] =
+              bcpr_fft_dit_lanes.g_pair[pair].g_rotate.sum_reg[part];
+        end else begin : g_plain
+          assign rounding[SUM_W*(4*pair+part)+:SUM_W] =
+              bcpr_fft_dit_lanes.g_pair[pair].g_plain.sum_reg[part];
+        end
       end
     end
-    for (pair = 0; pair < TRANSFORMS * LANES; pair++) begin : g_point
-      // the high point of an odd pair of half-span 2
-      assign rotated[pair] = s_valid && HALF == 2 && pair % 4 == 3;
-    end
-    if (HALF == 2) begin : g_rotate
-      bcpr_fft_inv_quadrant_cover #(
+    if (STAGE == 1) begin : g_j
+      bcpr_fft_quadrant_cover #(
           .NAME ("j"),
           .W    (W),
-          .PATHS(TRANSFORMS * LANES)
+          .PATHS(PAIRS)
       ) u_j (
           .clk     (clk),
           .rst_n   (rst_n),
           .use_path(rotated),
-          .operand (s_data)
+          .operand (second)
+      );
+    end
+    if (STAGE == 2) begin : g_w8
+      for (factor = 2; factor < 8; factor += 2) begin : g_factor
+        bcpr_fft_quadrant_cover #(
+            .NAME         ($sformatf("m%0d", factor)),
+            .W            (W),
+            .PATHS        (PAIRS),
+            .MOST_NEGATIVE(0)
+        ) u_factor (
+            .clk     (clk),
+            .rst_n   (rst_n),
+            .use_path(with_factor[factor]),
+            .operand (second)
+        );
+      end
+
+      bcpr_fft_quadrant_cover #(
+          .NAME ("rotated"),
+          .W    (W),
+          .PATHS(PAIRS)
+      ) u_rotated (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .use_path(rotated),
+          .operand (second)
       );
     end
   endgenerate
 
-  bcpr_fft_inv_tie_cover #(
-      .IN_W (SUM_W),
-      .COUNT(4 * PAIRS),
-      .GUARD(0)
+  bcpr_fft_tie_cover #(
+      .IN_W  (SUM_W),
+      .COUNT (4 * PAIRS),
+      .GUARD ((STAGE == 2) ? 14 : 0),
+      .STICKY((STAGE == 2) ? 13 : -1)
   ) u_ties (
       .clk   (clk),
       .rst_n (rst_n),
-      .valid (sum_valid),
+      .valid ((STAGE == 2) ? valid_pipe[3] : valid_pipe[0]),
       .values(rounding)
   );
 
@@ -368,7 +306,7 @@ module bcpr_fft_inv_twiddle_cover #(
     end
   endgenerate
 
-  bcpr_fft_inv_tie_cover #(
+  bcpr_fft_tie_cover #(
       .IN_W  (PROD_W),
       .COUNT (2 * PATHS),
       .GUARD (13),
@@ -393,13 +331,13 @@ bind bcpr_fft_dit_stage bcpr_fft_dit_stage_cover #(
     .s_valid    (s_valid),
     .s_data     (s_data),
     .second_half(second_half),
-    .rotate     (rotate),
     .op_valid   (op_valid_reg)
 );
 
-bind bcpr_fft_dit_w8 bcpr_fft_dit_w8_cover #(
+bind bcpr_fft_dit_rotate bcpr_fft_dit_rotate_cover #(
     .LANES     (LANES),
     .W         (W),
+    .DIGITS    (DIGITS),
     .TRANSFORMS(TRANSFORMS),
     .PART_W    (PART_W)
 ) u_cover (
@@ -408,21 +346,20 @@ bind bcpr_fft_dit_w8 bcpr_fft_dit_w8_cover #(
     .s_valid    (s_valid),
     .s_data     (s_data),
     .second_half(second_half),
-    .select     (select),
     .op_valid   (op_valid_reg)
 );
 
 bind bcpr_fft_dit_lanes bcpr_fft_dit_lanes_cover #(
     .LANES     (LANES),
     .W         (W),
-    .HALF      (HALF),
+    .STAGE     (STAGE),
     .TRANSFORMS(TRANSFORMS)
 ) u_cover (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .s_valid  (s_valid),
-    .s_data   (s_data),
-    .sum_valid(valid_reg)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .s_valid   (s_valid),
+    .s_data    (s_data),
+    .valid_pipe(5'(valid_pipe_reg))
 );
 
 bind bcpr_fft_inv_twiddle bcpr_fft_inv_twiddle_cover #(

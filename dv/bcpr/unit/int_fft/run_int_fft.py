@@ -13,14 +13,12 @@ import fft_model as model  # noqa: E402
 RTL = os.path.join(ROOT, "rtl", "bcpr")
 SHARED_RTL = os.path.join(ROOT, "rtl", "shared")
 CHECKER = os.path.join(ROOT, "dv", "shared", "bind", "bcpr_fft_checker.sv")
-SOURCES = [os.path.join(RTL, "bcpr_int_fft.v")] + [os.path.join(SHARED_RTL, name) for name in (
-    "bcpr_fft_fwd.v", "bcpr_fft_dif_stage.v", "bcpr_fft_dif_ctrl.v",
-    "bcpr_fft_dif_w8.v", "bcpr_fft_dif_twiddle.v", "bcpr_fft_beat_stage.v", "bcpr_fft_delay.v",
-    "bcpr_fft_round.v", "bcpr_cmul3.v", "bcpr_twiddle_rom.v", "bcpr_fifo_pr.v", "bcpr_ram_sp.v",
-)]
+with open(os.path.join(SHARED_RTL, "shared.f")) as handle:
+    SHARED_SOURCES = [os.path.join(ROOT, line.strip()) for line in handle if line.strip().endswith(".v")]
+SOURCES = [os.path.join(RTL, "bcpr_int_fft.v")] + SHARED_SOURCES
 POINTS = model.POINTS
 # intensity pipeline, forward FFT and bin register
-BIN_LATENCY = {1: 3 + 2084 + 1, 4: 3 + 548 + 1}
+BIN_LATENCY = {1: 3 + 2090 + 1, 4: 3 + 554 + 1}
 DESC_W = 75
 
 

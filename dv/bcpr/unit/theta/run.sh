@@ -2,7 +2,7 @@
 # Runs the bcpr_theta unit tests: sine/cosine and rotation, then the unit at LANES 1 and 4
 set -euo pipefail
 cd "$(dirname "$0")/../../../.."
-build=build/theta
+build=${BUILD:-build}/theta
 mkdir -p "$build"
 seeds=${SEEDS:-"1 2"}
 status=0
@@ -10,7 +10,8 @@ status=0
 ifft_sources=(
   rtl/shared/bcpr_ram_sp.v rtl/shared/bcpr_fifo_pr.v rtl/shared/bcpr_twiddle_rom.v rtl/shared/bcpr_cmul3.v
   rtl/shared/bcpr_fft_round.v rtl/shared/bcpr_fft_delay.v rtl/shared/bcpr_fft_dit_ctrl.v
-  rtl/shared/bcpr_fft_dit_lanes.v rtl/shared/bcpr_fft_dit_stage.v rtl/shared/bcpr_fft_dit_w8.v
+  rtl/shared/bcpr_fft_dit_lanes.v rtl/shared/bcpr_fft_dit_stage.v rtl/shared/bcpr_fft_dit_rotate.v
+  rtl/shared/bcpr_fft_rotate.v
   rtl/shared/bcpr_fft_inv_twiddle.v rtl/shared/bcpr_fft_inv.v
 )
 theta_sources=(

@@ -15,52 +15,18 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.normpath(os.path.join(HERE, "..", "..", "..", ".."))
 RTL = os.path.join(ROOT, "rtl", "shared")
 CHECKER = os.path.join(ROOT, "dv", "shared", "bind", "bcpr_fft_checker.sv")
-SOURCES = [
-    "bcpr_fft_fwd.v", "bcpr_fft_inv.v", "bcpr_fft_dif_stage.v", "bcpr_fft_dif_ctrl.v",
-    "bcpr_fft_dif_w8.v", "bcpr_fft_dif_twiddle.v", "bcpr_fft_dit_stage.v",
-    "bcpr_fft_beat_stage.v", "bcpr_fft_delay.v", "bcpr_fft_round.v",
-    "bcpr_cmul3.v", "bcpr_twiddle_rom.v", "bcpr_fifo_pr.v", "bcpr_ram_sp.v",
-    "bcpr_fft_inv_twiddle.v", "bcpr_fft_dit_lanes.v", "bcpr_fft_dit_w8.v", "bcpr_fft_dit_ctrl.v",
-]
-LATENCY = {(0, 1): 2084, (0, 4): 548, (1, 1): 2090, (1, 4): 554}
+LATENCY = {1: 2090, 2: 1066, 4: 554, 8: 298}
 POINTS = model.POINTS
-STAGES = 11
-COVER = re.compile(r"^cover (\S+) (\d+)$", re.MULTILINE)
-
-# FORWARD ERROR BOUND
-# Against DFT(u) / 2,048 in float64, per bin and as a complex magnitude. Each
-# stage adds at most sqrt(2) / 2 from its rounding, and a factor adds its
-# quantization error times the exact value, which never exceeds the largest
-# input magnitude M because every exact stage is a half-sum or a rotation.
-# Errors already present pass through a butterfly unchanged and through a
-# factor scaled by its magnitude. The bound holds while nothing saturates,
-# which M <= BOUND_INPUT_MAX guarantees with this bound's margin.
-K = 11585
-BOUND_INPUT_MAX = 130000
+WIDTH = 18
+TOP = (1 << (WIDTH - 1)) - 1
+BOTTOM = -(1 << (WIDTH - 1))
+COVER = re.compile(r"^cover (\S+) (\S+) hits (\d+)$", re.M)
 
 
-def factor_errors():
-    """Largest quantization error and magnitude, relative to 16,384, per kind."""
-    twiddle_error = max(abs(complex(*model.TWIDDLE[q]) / 16384 - np.exp(-2j * np.pi * q / POINTS))
-                        for q in range(POINTS))
-    twiddle_gain = max(abs(complex(*model.TWIDDLE[q])) / 16384 for q in range(POINTS))
-    w8_error = abs(complex(K, -K) / 16384 - np.exp(-1j * np.pi / 4))
-    w8_gain = abs(complex(K, -K)) / 16384
-    return {"none": (0.0, 1.0), "w8": (w8_error, max(w8_gain, 1.0)),
-            "twiddle": (twiddle_error, twiddle_gain)}
-
-
-FACTOR_ERRORS = factor_errors()
-
-
-def forward_bound(largest):
-    error = 0.0
-    for stage in range(STAGES):
-        phase = stage % 3
-        kind = "twiddle" if phase == 2 else ("w8" if phase == 1 and stage < 9 else "none")
-        quantization, gain = FACTOR_ERRORS[kind]
-        error = error * gain + largest * quantization + math.sqrt(2) / 2
-    return error
+def shared_sources():
+    with open(os.path.join(RTL, "shared.f")) as handle:
+        names = [line.strip() for line in handle if line.strip().endswith(".v")]
+    return [os.path.join(ROOT, name) for name in names]
 
 
 def to_signed(value, width):
@@ -69,164 +35,232 @@ def to_signed(value, width):
 
 
 # STIMULUS
-def block_impulse(width, rng, position=None):
-    if width == 18:
-        amp_re, amp_im = 123000, -41000
-    else:
-        amp_re = (1 << (width - 1)) - 1
-        amp_im = -amp_re // 3
+def block_impulse(rng, position=None):
     position = rng.randrange(POINTS) if position is None else position
     block = [(0, 0)] * POINTS
-    block[position] = (amp_re, amp_im)
+    block[position] = (123000, -41000)
     return block
 
 
-def block_tone(width, rng):
-    amp = 0.45 * (1 << (width - 1))
+def block_tone(rng):
+    amp = 0.45 * (1 << (WIDTH - 1))
     freq = rng.randrange(1, POINTS)
     phase = rng.random() * 2 * math.pi
     return [(int(round(amp * math.cos(2 * math.pi * freq * n / POINTS + phase))),
              int(round(amp * math.sin(2 * math.pi * freq * n / POINTS + phase)))) for n in range(POINTS)]
 
 
-def block_random(width, rng, scale=0.25):
-    amp = int(scale * (1 << (width - 1)))
+def block_random(rng, scale=0.25):
+    amp = int(scale * (1 << (WIDTH - 1)))
     return [(rng.randint(-amp, amp), rng.randint(-amp, amp)) for _ in range(POINTS)]
 
 
-def block_full_scale(width, rng):
-    top = (1 << (width - 1)) - 1
-    return [(rng.choice((-top - 1, top)), rng.choice((-top - 1, top))) for _ in range(POINTS)]
+def block_full_scale(rng, period=POINTS):
+    pattern = [(rng.choice((BOTTOM, TOP)), rng.choice((BOTTOM, TOP))) for _ in range(period)]
+    return [pattern[n % period] for n in range(POINTS)]
 
 
 def block_intensity(rng):
-    """Forward-FFT input as the intensity step makes it: 2 I16, non-negative."""
+    """Forward-FFT input as the CPR intensity step makes it: 2 I16, non-negative."""
     return [(2 * rng.randint(0, 32767), 2 * rng.randint(0, 32767)) for _ in range(POINTS)]
 
 
-def block_directed(group, rng):
-    """Full-scale block for the radix-2^3 group starting at stage GROUP.
+# DIRECTED BLOCKS
+# A block that repeats with the span L = 2,048 / 2^G of group G reaches the
+# group unchanged: every earlier stage halves a sum of two equal values, and
+# its differences are zero. Inside the group, slot n (0 to L/8 - 1) is the
+# eight points n + j L/8, which meet no other point before stage G + 3. With
+# j = 4 k1 + 2 k2 + k3, the W16 factor of point j is m = k1 + 2 k2 + 4 k3
+# when n >= L/16.
 
-    The block repeats with the group's span L, so every stage before the group
-    passes it on exactly. In the group it puts W8 products on exact rounding
-    ties, rounded down to an even floor and up from an odd one in both parts,
-    and the most negative code, itself reached through a rounding tie, into
-    the -j of both following stages.
+def slot_set(y, span, slot, j, value):
+    y[slot + j * span // 8] = value
+
+
+def directed_group(group, rng):
+    """Rounding ties and the most negative code in the W8, W16 and twiddle stages of one group.
+
+    - W8 ties: one point (32,768, 0) at j = 1 of a slot gives v = (16,384, 0)
+      at stage G + 1 under (K, -K) and (-K, -K), so K v / 2^15 is a tie,
+      kept for the first and raised for the second.
+    - W8 and -j: -2^(W-1) and 2^(W-1) - 1 at j = 1, 5 (real) and 3, 7
+      (imaginary) give rounding ties that land on -2^(W-1), and stage G + 1
+      then forms v = -2^W under (K, -K), with -j folded into its operand.
+    - W16 ties: one point (65,536, 0) at j = 0 gives v = (16,384, 0) at every
+      point of stage G + 2, under every W16 factor.
+    - W16 and -j: the same ties bring -2^(W-1) into the -j that stage G + 1
+      leaves, and stage G + 2 forms v = -2^W under (K, -K).
+    - The -j that stage G + 2 leaves: -2^(W-1) at even j and 2^(W-1) - 1 at odd
+      j bring -2^(W-1) into it.
+    - Twiddle ties: one point (65,536 s, 0) at j = 0 of a slot below L/16, with
+      the slot L/16 above it zero, reaches stage G + 3 as (8,192 s, 0) on all
+      sixteen points, whose twiddles with a part 2 mod 4 give ties.
     """
     span = POINTS >> group
-    top, bottom = (1 << 17) - 1, -(1 << 17)
-    if span == 4:
-        # -j on position 3 after the half-span 2 stage
-        return [[(top, bottom), (bottom, bottom), (bottom, top), (top, top)][n % 4] for n in range(POINTS)]
-    y = [(rng.randint(-60000, 60000), rng.randint(-60000, 60000)) for _ in range(span)]
-    half, quarter, eighth = span // 2, span // 4, span // 8
-    # W8 operand v = (a, b) with a + b = 16,384 s and b - a = 16,384 d for odd
-    # s and d. K s / 2 rounds down for s = 1 mod 4 and up for s = 3 mod 4. The
-    # first stage gives d1 = v / 2 and d2 with -j d2 = v / 2 (m = 1) or
-    # -v / 2 (m = 3).
-    for slot, s_odd, d_odd, m3 in ((0, 13, -5, False), (1, 11, -7, False), (3, 11, -7, True)):
-        a, b = 8192 * (s_odd - d_odd), 8192 * (s_odd + d_odd)
-        i = eighth + slot
-        d2 = (b // 2, -a // 2) if m3 else (-b // 2, a // 2)
-        y[i], y[i + half] = (a // 2, b // 2), (-a // 2, -b // 2)
-        y[quarter + i], y[3 * quarter + i] = d2, (-d2[0], -d2[1])
-    # most negative code into the -j of phase 1: (-131,072 - 131,071) / 2 is a tie
-    y[quarter], y[3 * quarter] = (bottom, bottom), (top, top)
-    # and into the -j that phase 1 leaves for phase 2 (m = 2)
-    i = eighth + 2
-    y[i], y[i + half] = (bottom, bottom), (bottom, bottom)
-    y[quarter + i], y[3 * quarter + i] = (top, top), (top, top)
+    y = [(rng.choice((BOTTOM, TOP)), rng.choice((BOTTOM, TOP))) for _ in range(span)]
+    slots = span // 8
+    half = slots // 2
+    zero_slots = []
+    # twiddle ties on slots 1 to 3 (group 4) or 1 to 8 (group 0)
+    tie_slots = list(range(1, 4 if group else 9))
+    w8_slots = [half - 4, half - 3]
+    w16_slots = [slots - 4, slots - 3, slots - 2]
+    for slot in tie_slots + [s + half for s in tie_slots] + w8_slots + w16_slots:
+        zero_slots.append(slot)
+    for slot in zero_slots:
+        for j in range(8):
+            slot_set(y, span, slot, j, (0, 0))
+    for index, slot in enumerate(tie_slots):
+        slot_set(y, span, slot, 0, ((65536 if index % 2 else -65536), 0))
+    # W8 ties
+    slot_set(y, span, w8_slots[0], 1, (32768, 0))
+    # W8 with -j and -2^W
+    slot_set(y, span, w8_slots[1], 1, (BOTTOM, 0))
+    slot_set(y, span, w8_slots[1], 5, (TOP, 0))
+    slot_set(y, span, w8_slots[1], 3, (0, BOTTOM))
+    slot_set(y, span, w8_slots[1], 7, (0, TOP))
+    # W16 ties
+    slot_set(y, span, w16_slots[0], 0, (65536, 0))
+    # W16 with -j and -2^W
+    for j, value in ((0, (BOTTOM, 0)), (4, (BOTTOM, 0)), (2, (TOP, 0)), (6, (TOP, 0)),
+                     (1, (0, BOTTOM)), (5, (0, BOTTOM)), (3, (0, TOP)), (7, (0, TOP))):
+        slot_set(y, span, w16_slots[1], j, value)
+    # the -j of the W16 stage
+    for j in range(8):
+        slot_set(y, span, w16_slots[2], j, (BOTTOM if j % 2 == 0 else TOP, 0))
     return [y[n % span] for n in range(POINTS)]
 
 
-def make_blocks(inverse, rng, count, directed):
-    width = 24 if inverse else 18
+def directed_last_group(kind):
+    """Blocks that repeat every 8 points and so reach stages 8 to 10 unchanged."""
+    y = [(0, 0)] * 8
+    if kind == "w8":
+        # -2^W under (K, -K) at stage 9, with -j folded into its operand
+        y[1], y[5], y[3], y[7] = (BOTTOM, 0), (TOP, 0), (0, BOTTOM), (0, TOP)
+    elif kind == "fold":
+        # -2^(W-1) into the -j that stage 9 leaves for stage 10
+        y[1], y[5], y[3], y[7] = (0, BOTTOM), (0, BOTTOM), (0, TOP), (0, TOP)
+    else:
+        # (16,384, 0) under (K, -K) and (-K, -K) at stage 9, both ties
+        y[1] = (32768, 0)
+    return [y[n % 8] for n in range(POINTS)]
+
+
+def make_blocks(rng, count, directed):
     makers = [
-        ("impulse0", lambda: block_impulse(width, rng, 0)),
-        ("impulse", lambda: block_impulse(width, rng)),
-        ("tone", lambda: block_tone(width, rng)),
-        ("random", lambda: block_random(width, rng)),
-        ("fullscale", lambda: block_full_scale(width, rng)),
+        ("impulse0", lambda: block_impulse(rng, 0)),
+        ("impulse", lambda: block_impulse(rng)),
+        ("tone", lambda: block_tone(rng)),
+        ("random", lambda: block_random(rng)),
+        ("fullscale", lambda: block_full_scale(rng)),
+        ("intensity", lambda: block_intensity(rng)),
     ]
-    if not inverse:
-        makers.append(("intensity", lambda: block_intensity(rng)))
     chosen = [makers[i % len(makers)] for i in range(count)]
     if directed:
-        chosen = [("directed%d" % group, lambda group=group: block_directed(group, rng))
-                  for group in (0, 3, 6, 9)] + chosen
+        chosen = [
+            ("group0", lambda: directed_group(0, rng)),
+            ("group4", lambda: directed_group(4, rng)),
+            ("fullscale128", lambda: block_full_scale(rng, 128)),
+            ("fullscale8", lambda: block_full_scale(rng, 8)),
+            ("last_w8", lambda: directed_last_group("w8")),
+            ("last_fold", lambda: directed_last_group("fold")),
+            ("last_ties", lambda: directed_last_group("ties")),
+        ] + chosen
     return [kind for kind, _ in chosen], [make() for _, make in chosen]
 
 
-def run_case(inverse, lanes, gap, block_gap, seed, blocks, directed, workdir, covers):
+def run_case(lanes, gap, block_gap, seed, blocks, directed, workdir):
     rng = random.Random(seed)
-    width = 24 if inverse else 18
-    kinds, data = make_blocks(inverse, rng, blocks, directed)
-    mask = (1 << width) - 1
+    kinds, data = make_blocks(rng, blocks, directed)
+    mask = (1 << WIDTH) - 1
     os.makedirs(workdir, exist_ok=True)
     with open(os.path.join(workdir, "fft_in.hex"), "w") as handle:
         for block in data:
             for re_part, im_part in block:
-                handle.write("%x\n" % (((im_part & mask) << width) | (re_part & mask)))
+                handle.write("%x\n" % (((im_part & mask) << WIDTH) | (re_part & mask)))
     command = [
-        os.path.join(ROOT, "tools", "sim"), "--seed", str(seed), "--random-init", str(seed), "--top", "tb_fft", "-I", RTL,
-        "-D", "FFT_LANES=%d" % lanes, "-D", "FFT_INVERSE=%d" % inverse,
-        "-D", "FFT_BLOCKS=%d" % len(data), "-D", "FFT_LATENCY=%d" % LATENCY[(inverse, lanes)],
+        os.path.join(ROOT, "tools", "sim"), "--seed", str(seed), "--random-init", str(seed), "--top", "tb_fft",
+        "-I", RTL, "-D", "FFT_LANES=%d" % lanes, "-D", "FFT_INVERSE=0",
+        "-D", "FFT_BLOCKS=%d" % len(data), "-D", "FFT_LATENCY=%d" % LATENCY[lanes],
         "+GAP=%d" % gap, "+BLOCK_GAP=%d" % block_gap,
-    ] + [os.path.join(RTL, name) for name in SOURCES] + [CHECKER, os.path.join(HERE, "tb_fft.sv")]
+    ] + shared_sources() + [CHECKER, os.path.join(HERE, "tb_fft.sv")]
     result = subprocess.run(command, cwd=workdir, capture_output=True, text=True)
-    name = "%s L%d gap%d blockgap%d seed%d" % ("inv" if inverse else "fwd", lanes, gap, block_gap, seed)
+    with open(os.path.join(workdir, "sim.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    name = "fwd L%d gap%d blockgap%d seed%d" % (lanes, gap, block_gap, seed)
     if result.returncode != 0:
         print(result.stdout[-3000:], result.stderr[-3000:])
         print("FAIL %s: simulation failed" % name)
-        return False
-    for instance, count in COVER.findall(result.stdout):
-        # lanes of one stage count together
-        key = re.sub(r"g_lane\[\d+\]\.", "", instance)
-        key = re.sub(r"^.*?u_dut\.", "", key)
-        covers[key] = covers.get(key, 0) + int(count)
+        return False, {}
     with open(os.path.join(workdir, "fft_out.hex")) as handle:
         words = [int(line, 16) for line in handle if line.strip()]
     if len(words) != len(data) * POINTS:
         print("FAIL %s: %d output points, expected %d" % (name, len(words), len(data) * POINTS))
-        return False
+        return False, {}
     ok = True
     notes = []
+    limit = model.forward_input_limit(WIDTH)
     for index, block in enumerate(data):
-        got = [(to_signed(w, width), to_signed(w >> width, width))
+        got = [(to_signed(w, WIDTH), to_signed(w >> WIDTH, WIDTH))
                for w in words[index * POINTS:(index + 1) * POINTS]]
-        if inverse:
-            expected = model.fft_inverse(block)
-            natural = np.array([complex(*block[model.bitrev(p)]) for p in range(POINTS)])
-            reference = np.fft.ifft(natural)
-        else:
-            expected = model.fft_forward(block)
-            spectrum = np.fft.fft(np.array([complex(*v) for v in block])) / POINTS
-            reference = np.array([spectrum[model.bitrev(p)] for p in range(POINTS)])
+        expected = model.fft_forward(block, WIDTH)
         wrong = [p for p in range(POINTS) if got[p] != expected[p]]
         if wrong:
             ok = False
             p = wrong[0]
             print("  block %d (%s): %d points differ from the model, first %d got %s expected %s"
                   % (index, kinds[index], len(wrong), p, got[p], expected[p]))
+        spectrum = np.fft.fft(np.array([complex(*v) for v in block])) / POINTS
+        reference = np.array([spectrum[model.bitrev(p)] for p in range(POINTS)])
         note = "%s SNR %.1f dB" % (kinds[index], model.snr_db(reference, [complex(*v) for v in got]))
-        if not inverse:
-            largest = max(abs(complex(*v)) for v in block)
-            error = max(abs(complex(*got[p]) - reference[p]) for p in range(POINTS))
-            if largest <= BOUND_INPUT_MAX:
-                bound = forward_bound(largest)
-                note += ", error %.2f of bound %.2f" % (error, bound)
-                if error > bound:
-                    ok = False
-                    print("  block %d (%s): error %.2f against NumPy exceeds the bound %.2f"
-                          % (index, kinds[index], error, bound))
-            else:
-                note += ", error %.2f, above the bound's input range" % error
+        largest = max(abs(complex(*v)) for v in block)
+        error = max(abs(complex(*got[p]) - reference[p]) for p in range(POINTS))
+        if largest <= limit:
+            bound = model.forward_bound(largest)
+            note += ", error %.2f of bound %.2f" % (error, bound)
+            if error > bound:
+                ok = False
+                print("  block %d (%s): error %.2f against NumPy exceeds the bound %.2f"
+                      % (index, kinds[index], error, bound))
+        else:
+            note += ", error %.2f, above the bound's input range" % error
         notes.append(note)
-    checks = "bit-exact against the model" + ("" if inverse else ", within the NumPy bound where it applies")
-    print("%s %s: %d blocks, %s" % ("PASS" if ok else "FAIL", name, len(data), checks))
+    print("%s %s: %d blocks, bit-exact against the model, within the NumPy bound where it applies"
+          % ("PASS" if ok else "FAIL", name, len(data)))
     for note in notes:
         print("  " + note)
-    return ok
+    return ok, parse_cover(result.stdout)
+
+
+def parse_cover(text):
+    hits = {}
+    for scope, point, count in COVER.findall(text):
+        # lanes and pairs of one stage count together
+        key = re.sub(r"^.*?u_dut\.", "", scope)
+        key = re.sub(r"g_(lane|pair|point)\[\d+\]\.", "", key)
+        key = (key, point)
+        hits[key] = hits.get(key, 0) + int(count)
+    return hits
+
+
+def expected_cover_points(lanes):
+    """Points per stage: fold 5, halving ties 2, W8 rotation 2 x 4 + 5 + 2, W16 6 x 4 + 5 + 2, twiddle ties 2."""
+    total = 0
+    for stage in range(11):
+        group = min(4 * (stage // 4), 8)
+        phase = stage - group
+        if phase != 0:
+            total += 5
+        if phase == 1:
+            total += 2 * 4 + 5 + 2
+        elif phase == 2 and group < 8:
+            total += 6 * 4 + 5 + 2
+        elif phase == 3:
+            total += 2
+        else:
+            total += 2
+    del lanes  # the in-beat stages count the same points
+    return total
 
 
 def run_twiddle(workdir):
@@ -245,59 +279,47 @@ def run_twiddle(workdir):
     return ok
 
 
-def check_covers(lanes, covers):
-    """Every forward cover point must be reached by the cases at this LANES."""
-    if not covers:
-        print("FAIL fwd L%d cover points: none reported" % lanes)
-        return False
-    missed = sorted(key for key, count in covers.items() if count == 0)
-    for key in missed:
-        print("  not reached: %s" % key)
-    ok = not missed
-    print("%s fwd L%d cover points: %d of %d reached" % ("PASS" if ok else "FAIL", lanes,
-                                                         len(covers) - len(missed), len(covers)))
-    return ok
-
-
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "fft", "unit"))
     parser.add_argument("--quick", action="store_true")
-    parser.add_argument("--only", choices=("fwd", "inv"), help="run only the forward or the inverse cases")
-    parser.add_argument("--lanes", type=int, choices=(1, 4), action="append",
-                        help="run only this LANES (may be given twice)")
+    parser.add_argument("--lanes", type=int, choices=(1, 2, 4, 8), action="append",
+                        help="run only this LANES (may be given more than once)")
     args = parser.parse_args()
-    directions = {"fwd": (0,), "inv": (1,)}.get(args.only, (0, 1))
-    lanes_list = args.lanes or [4, 1]
+    lanes_list = args.lanes or [8, 4, 2, 1]
     cases = []
-    for inverse in directions:
-        for lanes in lanes_list:
-            # the directed blocks run in every forward case
-            directed = not inverse
-            cases.append((inverse, lanes, 0, 0, 1, 6, directed))
-            cases.append((inverse, lanes, 30, 0, 2, 6, directed))
-            if not args.quick:
-                cases.append((inverse, lanes, 10, 3000, 3, 6, directed))
-                cases.append((inverse, lanes, 60, 50, 4, 6, directed))
+    for lanes in lanes_list:
+        # lanes, input gap percent, longest gap between blocks, seed, blocks, directed
+        cases.append((lanes, 0, 0, 1, 6, True))
+        cases.append((lanes, 30, 0, 2, 6, True))
+        if not args.quick:
+            cases.append((lanes, 10, 3000, 3, 6, False))
+            cases.append((lanes, 60, 50, 4, 6, False))
     passed = failed = 0
     if run_twiddle(os.path.join(args.work, "twiddle")):
         passed += 1
     else:
         failed += 1
-    covers = {lanes: {} for lanes in lanes_list}
-    for inverse, lanes, gap, block_gap, seed, blocks, directed in cases:
-        workdir = os.path.join(args.work, "%s_l%d_s%d" % ("inv" if inverse else "fwd", lanes, seed))
-        if run_case(inverse, lanes, gap, block_gap, seed, blocks, directed, workdir,
-                    covers[lanes] if not inverse else {}):
-            passed += 1
-        else:
+    cover = {lanes: {} for lanes in lanes_list}
+    for lanes, gap, block_gap, seed, blocks, directed in cases:
+        workdir = os.path.join(args.work, "fwd_l%d_s%d" % (lanes, seed))
+        ok, hits = run_case(lanes, gap, block_gap, seed, blocks, directed, workdir)
+        for key, count in hits.items():
+            cover[lanes][key] = cover[lanes].get(key, 0) + count
+        passed += ok
+        failed += not ok
+    for lanes in lanes_list:
+        points = cover[lanes]
+        missed = sorted("%s %s" % key for key, count in points.items() if count == 0)
+        expected = expected_cover_points(lanes)
+        if len(points) != expected or missed:
             failed += 1
-    if 0 in directions:
-        for lanes in lanes_list:
-            if check_covers(lanes, covers[lanes]):
-                passed += 1
-            else:
-                failed += 1
+            print("FAIL fwd cover LANES %d: %d points of %d, %d missed" % (lanes, len(points), expected, len(missed)))
+            for line in missed:
+                print("  missed " + line)
+        else:
+            passed += 1
+            print("PASS fwd cover LANES %d: all %d points hit" % (lanes, len(points)))
     print("%d passed, %d failed" % (passed, failed))
     return 0 if failed == 0 else 1
 

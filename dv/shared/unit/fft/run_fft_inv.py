@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Inverse FFT core against the bit-accurate model and NumPy, at LANES 1 and 4."""
+"""Inverse FFT core against the bit-accurate model and NumPy, at LANES 1, 2, 4 and 8."""
 import argparse
 import math
 import os
@@ -15,33 +15,21 @@ import fft_model as model
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.normpath(os.path.join(HERE, "..", "..", "..", ".."))
 RTL = os.path.join(ROOT, "rtl", "shared")
-SOURCES = [
-    "bcpr_fft_inv.v", "bcpr_fft_inv_twiddle.v", "bcpr_fft_dit_lanes.v", "bcpr_fft_dit_stage.v",
-    "bcpr_fft_dit_w8.v", "bcpr_fft_dit_ctrl.v", "bcpr_fft_delay.v", "bcpr_fft_round.v",
-    "bcpr_cmul3.v", "bcpr_twiddle_rom.v", "bcpr_fifo_pr.v", "bcpr_ram_sp.v",
-]
 # The shared FFT checker adds the delay memory and core framing assertions.
 CHECKERS = [os.path.join(ROOT, "dv", "shared", "bind", name)
             for name in ("bcpr_fft_checker.sv", "bcpr_fft_inv_checker.sv")]
-LATENCY = {1: 2090, 4: 554}
+LATENCY = {1: 2094, 2: 1070, 4: 558, 8: 302}
 POINTS = model.POINTS
 WIDTH = 24
 TOP = (1 << (WIDTH - 1)) - 1
 BOTTOM = -(1 << (WIDTH - 1))
 
-# NUMPY BOUND
-# Every rounding adds at most half an LSB per component, 0.71 in magnitude,
-# and each later stage maps the error energy like the signal's, halving it.
-# With the eleven butterfly roundings and the three twiddle roundings this
-# bounds the RMS error at 0.71 (sum over stages of 2^(-k/2)) = 2.7 LSB. The
-# 16-bit twiddles and K are within 4.4e-5 and 2.1e-5 of the exact factors,
-# which adds at most 3 x 4.4e-5 + 3 x 2.1e-5 = 2e-4 of the output RMS. The
-# bound holds only without saturation. No stage raises the largest magnitude
-# beyond rounding, so blocks whose parts stay within 0.7 of full scale
-# (magnitude below 0.99) are compared, and full-scale blocks only bit for
-# bit.
-ROUNDING_RMS = 2.8
-RELATIVE_RMS = 2e-4
+
+
+def shared_sources():
+    with open(os.path.join(RTL, "shared.f")) as handle:
+        names = [line.strip() for line in handle if line.strip().endswith(".v")]
+    return [os.path.join(ROOT, name) for name in names]
 
 
 def to_signed(value, width):
@@ -76,17 +64,18 @@ def block_full_scale(rng):
 
 
 def block_most_negative(rng):
-    """Full-scale block that brings (-2^23, -2^23) to a j operand of every j stage.
+    """Full-scale block that brings (-2^23, -2^23) to a second operand of every j and rotation stage.
 
     A run of 2^k equal codes reaches the head of its run unchanged through the
     stages below k, because every factor on that path is 1 and every twiddle
-    there has q = 0. The difference of a run of -2^23 and a run of 2^23 - 1 is
-    a rounding tie that lands on -2^23, at a position that the next stage
-    multiplies by j. Each pair of runs below targets one j stage (stages 1,
-    3, 6 and 9) or the j factor of one W8 stage (4, 7 and 10)."""
+    there has q = 0. The difference of a run of -2^23 and a run of 2^23 - 1
+    is a rounding tie that lands on -2^23 at the head of the second run, which
+    stage k + 1 then multiplies by j when the run starts where bit k + 1 is
+    set. The pairs of runs below serve stages 1, 2, 3, 5, 6, 7, 9 and 10."""
     block = block_full_scale(rng)
-    runs = [(2, 1), (24, 4), (48, 8), (128, 64), (448, 32), (512, 256), (1024, 512)]
-    for start, length in runs:
+    for k in (0, 1, 2, 4, 5, 6, 8, 9):
+        length = 1 << k
+        start = 2 * length
         for p in range(start, start + length):
             block[p] = (BOTTOM, BOTTOM)
         for p in range(start + length, start + 2 * length):
@@ -94,7 +83,46 @@ def block_most_negative(rng):
     return block
 
 
+def spread_target(block, stage, group, value):
+    """One run that reaches stage STAGE as value / 2^(STAGE - GROUP) on every second operand.
+
+    A run of 2^GROUP equal codes at a start whose bits GROUP to STAGE - 1 are
+    clear and whose bit STAGE is set reaches the head of the run unchanged.
+    Every other point from the start down to the last multiple of
+    2^(STAGE + 1) is zero, so the stages from GROUP on halve it onto the
+    2^(STAGE - GROUP) heads that stage STAGE pairs with zero first operands,
+    and those heads carry every factor of the stage."""
+    base = {2: 0, 3: 16, 6: 128, 7: 256, 10: 0}[stage]
+    start = base + (1 << stage)
+    for p in range(base, base + (2 << stage)):
+        block[p] = (0, 0)
+    for p in range(start, start + (1 << group)):
+        block[p] = value
+
+
 def block_ties(rng):
+    """Ties in the rounding after every W8 and W16 factor.
+
+    Each second operand arrives as (16,384, 0) with a zero first operand, so
+    its products with C and K are odd multiples of 2^14 and t / 2^15 is a
+    tie. The sum keeps C / 2 and K / 2 at the even floor and the difference
+    raises their negatives from an odd one. The rest of the block is full
+    scale."""
+    block = block_full_scale(rng)
+    for stage, group in ((2, 0), (3, 0), (6, 4), (7, 4)):
+        spread_target(block, stage, group, (16384 << (stage - group), 0))
+    return block
+
+
+def block_late_ties(rng):
+    """The ties of stage 10, from a run of 256 points (65,536, 0) after 1,024 zeros."""
+    block = [(0, 0)] * POINTS
+    spread_target(block, 10, 8, (65536, 0))
+    del rng
+    return block
+
+
+def block_twiddle_ties(rng):
     """Impulses that reach each general twiddle as (8,192 k, 0) for odd k.
 
     An impulse v at the start of a run of 2^G points, with every other point
@@ -103,11 +131,10 @@ def block_ties(rng):
     The twiddle before stage G then multiplies 8,192 k by E(q), whose odd
     parts give a product exactly halfway between two multiples of 2^14. The
     runs start where q is not zero, and k varies so that both the kept and
-    the raised ties occur. The rest of the block is full scale."""
+    the raised ties occur."""
     block = block_full_scale(rng)
-    plan = [(256, 8, 1), (512, 8, 3)]
-    plan += [(32 * j, 5, 2 * j - 1) for j in range(1, 8)]
-    plan += [(768 + 4 * j, 2, 2 * j + 1) for j in range(64) if (768 + 4 * j) & 0x1C]
+    plan = [(256, 8, 1), (1536, 8, -3)]
+    plan += [(512 + 16 * j, 4, 2 * j - 1) for j in range(1, 16)]
     for start, group, odd in plan:
         for p in range(start, start + (1 << group)):
             block[p] = (0, 0)
@@ -126,18 +153,23 @@ def make_blocks(rng, count, directed):
     ]
     chosen = [makers[i % len(makers)] for i in range(count)]
     if directed:
-        chosen[1] = ("mostneg", lambda: block_most_negative(rng))
-        chosen[2] = ("ties", lambda: block_ties(rng))
+        chosen = [
+            ("mostneg", lambda: block_most_negative(rng)),
+            ("ties", lambda: block_ties(rng)),
+            ("lateties", lambda: block_late_ties(rng)),
+            ("twiddleties", lambda: block_twiddle_ties(rng)),
+        ] + chosen
     return [kind for kind, _ in chosen], [make() for _, make in chosen]
 
 
 def saturates(kind):
-    return kind in ("fullscale", "mostneg", "ties")
+    return kind in ("fullscale", "mostneg", "ties", "lateties", "twiddleties")
 
 
 def run_case(lanes, transforms, gap, block_gap, seed, blocks, workdir, directed):
     """Transform t of a run takes its own blocks, drawn with seed + 1,000 t."""
     sets = [make_blocks(random.Random(seed + 1000 * t), blocks, directed) for t in range(transforms)]
+    blocks = len(sets[0][1])
     mask = (1 << WIDTH) - 1
     os.makedirs(workdir, exist_ok=True)
     with open(os.path.join(workdir, "fft_in.hex"), "w") as handle:
@@ -154,7 +186,7 @@ def run_case(lanes, transforms, gap, block_gap, seed, blocks, workdir, directed)
         "-D", "FFT_LANES=%d" % lanes, "-D", "FFT_BLOCKS=%d" % blocks,
         "-D", "FFT_TRANSFORMS=%d" % transforms, "-D", "FFT_LATENCY=%d" % LATENCY[lanes],
         "+GAP=%d" % gap, "+BLOCK_GAP=%d" % block_gap,
-    ] + [os.path.join(RTL, name) for name in SOURCES] + CHECKERS + [os.path.join(HERE, "tb_fft_inv.sv")]
+    ] + shared_sources() + CHECKERS + [os.path.join(HERE, "tb_fft_inv.sv")]
     result = subprocess.run(command, cwd=workdir, capture_output=True, text=True)
     with open(os.path.join(workdir, "sim.log"), "w") as handle:
         handle.write(result.stdout + result.stderr)
@@ -174,7 +206,7 @@ def run_case(lanes, transforms, gap, block_gap, seed, blocks, workdir, directed)
         for index, block in enumerate(data):
             got = [(to_signed(w >> (2 * WIDTH * t), WIDTH), to_signed(w >> (2 * WIDTH * t + WIDTH), WIDTH))
                    for w in words[index * POINTS:(index + 1) * POINTS]]
-            expected = model.fft_inverse(block)
+            expected = model.fft_inverse(block, WIDTH)
             wrong = [p for p in range(POINTS) if tuple(got[p]) != tuple(expected[p])]
             if wrong:
                 ok = False
@@ -189,7 +221,7 @@ def run_case(lanes, transforms, gap, block_gap, seed, blocks, workdir, directed)
             error = np.array([complex(*v) for v in got]) - reference
             rms_error = math.sqrt(np.mean(np.abs(error) ** 2))
             rms_reference = math.sqrt(np.mean(np.abs(reference) ** 2))
-            bound = ROUNDING_RMS + RELATIVE_RMS * rms_reference
+            bound = model.inverse_rms_bound(rms_reference)
             if rms_error > bound:
                 ok = False
                 print("  transform %d block %d (%s): RMS error %.2f against NumPy above the bound %.2f"
@@ -201,16 +233,19 @@ def run_case(lanes, transforms, gap, block_gap, seed, blocks, workdir, directed)
 
 
 COVER = re.compile(r"^cover (\S+) (\S+) hits (\d+)$", re.M)
-# four j stages with four quadrants and the most negative code, three W8
-# stages with three factors in four quadrants and the most negative code
-# under j, and two tie points for each of the eleven stages and three twiddles
-COVER_POINTS = 4 * 5 + 3 * (3 * 4 + 1) + 2 * (11 + 3)
+# three j stages with four quadrants and the most negative code, three W8
+# stages with three factors in four quadrants, two W16 stages with seven,
+# each rotation stage with the quadrants and the most negative code of its
+# rotated operands, and two tie points for each of the eleven stages and two
+# twiddles
+COVER_POINTS = 3 * 5 + 3 * 3 * 4 + 2 * 7 * 4 + 5 * 5 + 2 * (11 + 2)
 
 
 def parse_cover(text):
     hits = {}
     for scope, point, count in COVER.findall(text):
-        key = (re.sub(r"^.*?u_dut\.", "", scope), point)
+        key = re.sub(r"^.*?u_dut\.", "", scope)
+        key = (re.sub(r"g_(lane|pair|path)\[\d+\]\.", "", key), point)
         hits[key] = hits.get(key, 0) + int(count)
     return hits
 
@@ -219,9 +254,9 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "fft", "inverse"))
     parser.add_argument("--quick", action="store_true")
-    parser.add_argument("--lanes", type=int, choices=(1, 4), action="append")
+    parser.add_argument("--lanes", type=int, choices=(1, 2, 4, 8), action="append")
     args = parser.parse_args()
-    lanes_list = args.lanes or [4, 1]
+    lanes_list = args.lanes or [8, 4, 2, 1]
     cases = []
     for lanes in lanes_list:
         # lanes, transforms, input gap percent, longest gap between blocks, seed, blocks, directed

@@ -7,7 +7,7 @@ module tb_fft;
   `define FFT_INVERSE 0
 `endif
 `ifndef FFT_LATENCY
-  `define FFT_LATENCY 551
+  `define FFT_LATENCY 554
 `endif
 `ifndef FFT_BLOCKS
   `define FFT_BLOCKS 4
@@ -149,6 +149,12 @@ module tb_fft;
     if (rst_n && out_valid) begin
       for (k = 0; k < LANES; k = k + 1) begin
         $fdisplay(out_file, "%h", out_data[2*W*k+:2*W]);
+      end
+      // a block leaves gap-free once its last beat is in
+      if (out_beats == 0 && cycle - in_last_cycle[out_blocks] != LATENCY - BEATS + 1) begin
+        $error("block %0d: in_last to out_first %0d cycles, expected %0d", out_blocks,
+               cycle - in_last_cycle[out_blocks], LATENCY - BEATS + 1);
+        errors = errors + 1;
       end
       if (out_first !== (out_beats == 0)) begin
         $error("out_first wrong at beat %0d of block %0d", out_beats, out_blocks);

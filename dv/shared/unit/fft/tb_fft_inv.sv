@@ -6,7 +6,7 @@ module tb_fft_inv;
   `define FFT_LANES 4
 `endif
 `ifndef FFT_LATENCY
-  `define FFT_LATENCY 554
+  `define FFT_LATENCY 558
 `endif
 `ifndef FFT_BLOCKS
   `define FFT_BLOCKS 4
@@ -140,6 +140,12 @@ module tb_fft_inv;
           errors++;
         end
         $fdisplay(out_file, "%h", point);
+      end
+      // a block leaves gap-free once its last beat is in
+      if (out_beats == 0 && cycle - in_last_cycle[out_blocks] != LATENCY - BEATS + 1) begin
+        $error("block %0d: in_last to out_first %0d cycles, expected %0d", out_blocks,
+               cycle - in_last_cycle[out_blocks], LATENCY - BEATS + 1);
+        errors++;
       end
       if (out_first !== (out_beats == 0)) begin
         $error("out_first wrong at beat %0d of block %0d", out_beats, out_blocks);

@@ -1652,7 +1652,15 @@ def generate(args, ctx=None):
 
 
 def main(argv=None):
-    args = parse_args(argv)
+    # the equalizer slice has a generator of its own behind --block bceq
+    chooser = argparse.ArgumentParser(add_help=False)
+    chooser.add_argument("--block", default="bcpr", choices=["bcpr", "bceq"])
+    block, rest = chooser.parse_known_args(sys.argv[1:] if argv is None else argv)
+    if block.block == "bceq":
+        import bceq_gen
+
+        return bceq_gen.main(rest)
+    args = parse_args(rest)
     out, meta = generate(args)
     print("%s: %s segments, %s symbols, float %s dB, fixed %s dB" % (out, meta["segments"], meta["symbols"], meta["float_snr_db"], meta["fixed_snr_db"]))
 

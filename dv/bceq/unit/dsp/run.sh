@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Runs the bceq_fft, bceq_cd and bceq_ifft chain at LANES 1 and 4, with flip-flop and macro RAMs
 set -euo pipefail
 cd "$(dirname "$0")/../../../.."
 build=${BUILD:-build/bceq_dsp}/unit

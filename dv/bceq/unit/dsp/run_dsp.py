@@ -262,8 +262,10 @@ def run_case(name, lanes, seed, segments, gap, segment_gap, kinds, windows, rewr
             for word in design.table_words(real, imag):
                 handle.write("%08x\n" % int(word))
     bind_dir = os.path.join(ROOT, "dv", "bceq", "bind")
-    checkers = [os.path.join(bind_dir, name) for name in CHECKERS
-                if os.path.exists(os.path.join(bind_dir, name))]
+    checkers = [os.path.join(bind_dir, name) for name in CHECKERS]
+    missing = [path for path in checkers if not os.path.exists(path)]
+    if missing:
+        sys.exit("missing checker: " + ", ".join(missing))
     command = [os.path.join(ROOT, "tools", "sim"), "--seed", str(seed), "--random-init", str(seed),
                "--top", "tb_dsp", "-I", shared_dir, "-I", os.path.join(ROOT, "rtl", "bceq"),
                "-D", "TB_LANES=%d" % lanes, "-D", "TB_SEGMENTS=%d" % segments,

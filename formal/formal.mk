@@ -36,7 +36,8 @@ $(call formal_tasks,$(1)): formal-$(1)-%:
 	  depth=$$$$(sed -n "s/^$$$$task: depth //p" formal/$(1)/$$$$file.sby); \
 	  case $$$$mode in \
 	    bmc) scope="bounded to depth $$$$depth" ;; \
-	    prove) scope="unbounded, k-induction" ;; \
+	    prove) if grep -q "^$$$$task: abc pdr" formal/$(1)/$$$$file.sby; then \
+	        scope="unbounded, PDR"; else scope="unbounded, k-induction"; fi ;; \
 	    *) scope="covers within depth $$$$depth" ;; \
 	  esac; \
 	  if (cd formal/$(1) && timeout $(FORMAL_TIMEOUT) sby -f -d $$$$dir $$$$file.sby $$$$task) > $$$$dir.log 2>&1; then \

@@ -192,3 +192,87 @@ bind bceq_in bceq_in_checker #(
     .admit_ok_reg  (admit_ok_reg),
     .desc_load_reg (desc_load_reg)
 );
+
+// PROVED PROPERTIES
+// Start beats against admissions and segments against fft_in, as proved by
+// the in tasks of the formal proofs
+
+module bceq_in_start_checker #(
+    parameter integer LANES = 4,
+    parameter integer CREDIT_W = 11
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   s_axis_tvalid,
+    input logic                   s_axis_tready,
+    input logic                   sos,
+    input logic                   admit,
+    input logic [`BCEQ_LEN_W-1:0] adm_len_max,
+    input logic [   CREDIT_W-1:0] credit_avail,
+    input logic                   fft_in_valid,
+    input logic                   fft_in_last
+);
+
+  localparam int BEATS = `BCEQ_NFFT / (2 * LANES);
+  localparam int WAIT_LIMIT = BEATS + 3;
+
+  logic reset_cycle_reg;
+
+  always @(posedge clk) reset_cycle_reg <= !rst_n;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || reset_cycle_reg);
+
+  wire accept = s_axis_tvalid && s_axis_tready;
+  wire credits_free = 32'(credit_avail) >= 32'(adm_len_max) / LANES;
+
+  int starts;  // start beats taken and not yet admitted
+  int segments;  // admitted and not yet past their last fft_in beat
+  int wait_cycles;  // a start beat waiting with the credits free
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      starts <= 0;
+      segments <= 0;
+      wait_cycles <= 0;
+    end else begin
+      starts <= starts + int'(accept && sos) - int'(admit);
+      segments <= segments + int'(admit) - int'(fft_in_last);
+      wait_cycles <= (starts != 0 && !admit && credits_free) ? wait_cycles + 1 : 0;
+    end
+  end
+
+  a_one_start_waiting :
+  assert property (starts <= 1)
+  else $error("second start beat taken while one waits for admission");
+  a_admit_owed :
+  assert property (admit |-> starts == 1)
+  else $error("admission without a start beat");
+  a_segments_in_flight :
+  assert property (segments >= 0 && segments <= 2)
+  else $error("%0d segments between admission and their last fft_in beat", segments);
+  a_beat_owned :
+  assert property (fft_in_valid |-> segments != 0)
+  else $error("fft_in beat with no admitted segment");
+  a_start_released :
+  assert property (wait_cycles <= WAIT_LIMIT)
+  else $error("start beat waited %0d cycles with the credits free", wait_cycles);
+
+endmodule
+
+bind bceq_in bceq_in_start_checker #(
+    .LANES   (LANES),
+    .CREDIT_W(CREDIT_W)
+) u_in_start_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .sos          (s_axis_tuser[`BCEQ_TU_SOS]),
+    .admit        (admit),
+    .adm_len_max  (adm_len_max),
+    .credit_avail (credit_avail),
+    .fft_in_valid (fft_in_valid),
+    .fft_in_last  (fft_in_last)
+);

@@ -121,3 +121,85 @@ bind bceq_out bceq_out_checker #(
     .fifo_full    (u_fifo.count_reg == COUNT_W'(FIFO_DEPTH)),
     .skid_valid   (u_skid.skid_valid_reg)
 );
+
+// PROVED PROPERTIES
+// Order, TLAST and drain, as proved by the out tasks of the formal proofs
+
+module bceq_out_order_checker #(
+    parameter integer BEAT_W = 160,
+    parameter integer FIFO_DEPTH = 1024
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              out_in_valid,
+    input logic [BEAT_W-1:0] out_in_data,
+    input logic              out_in_last,
+    input logic              m_axis_tvalid,
+    input logic              m_axis_tready,
+    input logic [BEAT_W-1:0] m_axis_tdata,
+    input logic              m_axis_tlast
+);
+
+  localparam int DRAIN_CYCLES = FIFO_DEPTH + 6;
+
+  logic reset_cycle_reg;
+
+  always @(posedge clk) reset_cycle_reg <= !rst_n;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || reset_cycle_reg);
+
+  wire leave = m_axis_tvalid && m_axis_tready;
+
+  // Beats written and not yet left, oldest first
+  logic [BEAT_W:0] written[$];
+  logic            front_valid;
+  logic [BEAT_W:0] front_entry;
+  int              drain_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written.delete();
+      drain_cycles <= 0;
+    end else begin
+      if (leave && written.size() != 0) void'(written.pop_front());
+      if (out_in_valid) written.push_back({out_in_last, out_in_data});
+      drain_cycles <= (out_in_valid || !m_axis_tready) ? 0 : drain_cycles + 1;
+    end
+  end
+
+  always_comb begin
+    front_valid = written.size() != 0;
+    front_entry = front_valid ? written[0] : '0;
+  end
+
+  a_not_invented :
+  assert property (leave |-> front_valid)
+  else $error("output beat with none written");
+  a_order :
+  assert property (leave |-> {m_axis_tlast, m_axis_tdata} == front_entry)
+  else $error("output beat lost, repeated, reordered or parted from its TLAST");
+  a_tlast_valid :
+  assert property (m_axis_tlast |-> m_axis_tvalid)
+  else $error("m_axis_tlast without m_axis_tvalid");
+  a_drained :
+  assert property (drain_cycles >= DRAIN_CYCLES |-> !front_valid && !m_axis_tvalid)
+  else $error("beats left inside after %0d cycles with the sink ready", drain_cycles);
+
+endmodule
+
+bind bceq_out bceq_out_order_checker #(
+    .BEAT_W    (BEAT_W),
+    .FIFO_DEPTH(FIFO_DEPTH)
+) u_out_order_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .out_in_valid (out_in_valid),
+    .out_in_data  (out_in_data),
+    .out_in_last  (out_in_last),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tdata (m_axis_tdata),
+    .m_axis_tlast (m_axis_tlast)
+);

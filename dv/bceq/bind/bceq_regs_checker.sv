@@ -229,3 +229,149 @@ bind bceq_regs bceq_regs_checker #(
     .events_reg          (events_reg),
     .irq_en_reg          (irq_en_reg)
 );
+
+// PROVED PROPERTIES
+// Modes, commit refusal, loads and in-flight counts, as proved by the regs
+// tasks of the formal proofs
+
+module bceq_regs_commit_checker #(
+    parameter integer BUSY_W = 4
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        s_apb_psel,
+    input logic                        s_apb_penable,
+    input logic                        s_apb_pwrite,
+    input logic [`BCEQ_APB_ADDR_W-1:0] s_apb_paddr,
+    input logic [                31:0] s_apb_pwdata,
+    input logic                        s_apb_pready,
+    input logic                        s_apb_pslverr,
+    input logic                        admit,
+    input logic                        adm_load,
+    input logic                        seg_done,
+    input logic                        seg_done_bank,
+    input logic                        next_bank,
+    input logic                        access_start,
+    input logic [    `BCEQ_CTRL_W-1:0] active_ctrl_reg,
+    input logic [   `BCEQ_START_W-1:0] active_start_reg,
+    input logic [     `BCEQ_LEN_W-1:0] active_len_reg,
+    input logic [    `BCEQ_CTRL_W-1:0] pending_ctrl_reg,
+    input logic [   `BCEQ_START_W-1:0] pending_start_reg,
+    input logic [     `BCEQ_LEN_W-1:0] pending_len_reg,
+    input logic                        commit_pending_reg,
+    input logic                        swap_pending_reg,
+    input logic                        bank_valid_reg,
+    input logic [          BUSY_W-1:0] bank0_busy_reg,
+    input logic [          BUSY_W-1:0] bank1_busy_reg
+);
+
+  logic reset_cycle_reg;
+
+  always @(posedge clk) reset_cycle_reg <= !rst_n;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || reset_cycle_reg);
+
+  wire commit_request = access_start && s_apb_pwrite && s_apb_paddr == `BCEQ_REG_COMMIT &&
+      s_apb_pwdata[`BCEQ_COMMIT_MODES];
+  wire load_request = access_start && s_apb_pwrite && s_apb_paddr == `BCEQ_REG_TAP_CTRL &&
+      s_apb_pwdata[`BCEQ_TAP_LOAD];
+
+  // A LOAD request counts once its response comes back without PSLVERR
+  logic load_request_reg;
+  int   loads_owed_reg;
+  int   bank0_flight;
+  int   bank1_flight;
+  wire  load_accepted = load_request_reg && s_apb_pready && !s_apb_pslverr;
+  wire  [31:0] loads_owed = loads_owed_reg + int'(load_accepted);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_request_reg <= 1'b0;
+      loads_owed_reg <= 0;
+      bank0_flight <= 0;
+      bank1_flight <= 0;
+    end else begin
+      if (access_start) load_request_reg <= load_request;
+      else if (s_apb_pready) load_request_reg <= 1'b0;
+      loads_owed_reg <= loads_owed - int'(admit && adm_load);
+      bank0_flight <= bank0_flight + int'(admit && !next_bank) - int'(seg_done && !seg_done_bank);
+      bank1_flight <= bank1_flight + int'(admit && next_bank) - int'(seg_done && seg_done_bank);
+    end
+  end
+
+  a_modes_at_admit :
+  assert property (!admit |=> $stable(
+      active_ctrl_reg
+  ) && $stable(
+      active_start_reg
+  ) && $stable(
+      active_len_reg
+  ) && $stable(
+      bank_valid_reg
+  ))
+  else $error("committed modes changed apart from an admission");
+  a_commit_applied :
+  assert property (admit && commit_pending_reg |=> active_ctrl_reg == $past(
+      pending_ctrl_reg
+  ) && active_start_reg == $past(
+      pending_start_reg
+  ) && active_len_reg == $past(
+      pending_len_reg
+  ))
+  else $error("pending modes not applied at the admission");
+  a_commit_refused :
+  assert property (commit_request && commit_pending_reg |=> s_apb_pslverr && $stable(
+      pending_ctrl_reg
+  ) && $stable(
+      pending_start_reg
+  ) && $stable(
+      pending_len_reg
+  ) && swap_pending_reg == $past(
+      swap_pending_reg && !admit
+  ))
+  else $error("commit request accepted while one is pending");
+  a_load_owed :
+  assert property (loads_owed <= 1)
+  else $error("accepted LOAD request not carried by the next admission");
+  a_load_once :
+  assert property (admit |-> adm_load == (loads_owed != 0))
+  else $error("admission carries a load with %0d accepted requests owed", loads_owed);
+  a_busy_counts :
+  assert property (int'(bank0_busy_reg) == bank0_flight && int'(bank1_busy_reg) == bank1_flight)
+  else $error("in-flight counts %0d, %0d against %0d, %0d admitted and not finished",
+              bank0_busy_reg, bank1_busy_reg, bank0_flight, bank1_flight);
+
+endmodule
+
+bind bceq_regs bceq_regs_commit_checker #(
+    .BUSY_W(BUSY_W)
+) u_regs_commit_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_apb_psel        (s_apb_psel),
+    .s_apb_penable     (s_apb_penable),
+    .s_apb_pwrite      (s_apb_pwrite),
+    .s_apb_paddr       (s_apb_paddr),
+    .s_apb_pwdata      (s_apb_pwdata),
+    .s_apb_pready      (s_apb_pready),
+    .s_apb_pslverr     (s_apb_pslverr),
+    .admit             (admit),
+    .adm_load          (adm_load),
+    .seg_done          (seg_done),
+    .seg_done_bank     (seg_done_bank),
+    .next_bank         (next_bank),
+    .access_start      (access_start),
+    .active_ctrl_reg   (active_ctrl_reg),
+    .active_start_reg  (active_start_reg),
+    .active_len_reg    (active_len_reg),
+    .pending_ctrl_reg  (pending_ctrl_reg),
+    .pending_start_reg (pending_start_reg),
+    .pending_len_reg   (pending_len_reg),
+    .commit_pending_reg(commit_pending_reg),
+    .swap_pending_reg  (swap_pending_reg),
+    .bank_valid_reg    (bank_valid_reg),
+    .bank0_busy_reg    (bank0_busy_reg),
+    .bank1_busy_reg    (bank1_busy_reg)
+);

@@ -7,7 +7,7 @@ import shutil
 import subprocess
 import sys
 
-sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "shared", "mutants"))
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from run import read_table  # noqa: E402
 
 
@@ -25,7 +25,8 @@ def includes(path):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("id", help="row of the mutant table")
-    parser.add_argument("--table", default="dv/bcpr/mutants/mutants.tsv")
+    parser.add_argument("--block", default="bcpr", help="the block whose table holds the row")
+    parser.add_argument("--table")
     parser.add_argument("--source", help="original file to mutate, default the row's file")
     parser.add_argument("--line", type=int, help="line of the fault in --source")
     parser.add_argument("--extra", action="append", default=[],
@@ -36,12 +37,14 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--build", default="build/eqy")
     args = parser.parse_args()
+    if args.table is None:
+        args.table = os.path.join("dv", args.block, "mutants", "mutants.tsv")
 
     rows = {row["id"]: row for row in read_table(args.table)}
     row = rows[args.id]
     source = args.source or row["file"]
     line = args.line or int(row["line"])
-    work = os.path.abspath(os.path.join(args.build, "m" + args.id))
+    work = os.path.abspath(os.path.join(args.build, args.block, "m" + args.id))
     if os.path.exists(work):
         shutil.rmtree(work)
     os.makedirs(os.path.join(work, "gold"))
@@ -72,7 +75,7 @@ def main():
         if header in copied:
             continue
         copied.add(header)
-        path = next(path for path in (os.path.join("rtl", folder, header) for folder in ("bcpr", "shared"))
+        path = next(path for path in (os.path.join("rtl", folder, header) for folder in (args.block, "shared"))
                     if os.path.exists(path))
         shutil.copy(path, work)
         pending += includes(path)

@@ -227,9 +227,9 @@ module bceq_in_start_checker #(
   wire accept = s_axis_tvalid && s_axis_tready;
   wire credits_free = 32'(credit_avail) >= 32'(adm_len_max) / LANES;
 
-  int starts;  // start beats taken and not yet admitted
-  int segments;  // admitted and not yet past their last fft_in beat
-  int wait_cycles;  // a start beat waiting with the credits free
+  int  starts;  // start beats taken and not yet admitted
+  int  segments;  // admitted and not yet past their last fft_in beat
+  int  wait_cycles;  // a start beat waiting with the credits free
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -150,10 +150,10 @@ module bceq_out_order_checker #(
   endclocking
   default disable iff (!rst_n || reset_cycle_reg);
 
-  wire leave = m_axis_tvalid && m_axis_tready;
+  wire             leave = m_axis_tvalid && m_axis_tready;
 
   // Beats written and not yet left, oldest first
-  logic [BEAT_W:0] written[$];
+  logic [BEAT_W:0] written                                [$];
   logic            front_valid;
   logic [BEAT_W:0] front_entry;
   int              drain_cycles;

@@ -280,11 +280,11 @@ module bceq_regs_commit_checker #(
 
   // A LOAD request counts once its response comes back without PSLVERR
   logic load_request_reg;
-  int   loads_owed_reg;
-  int   bank0_flight;
-  int   bank1_flight;
-  wire  load_accepted = load_request_reg && s_apb_pready && !s_apb_pslverr;
-  wire  [31:0] loads_owed = loads_owed_reg + int'(load_accepted);
+  int loads_owed_reg;
+  int bank0_flight;
+  int bank1_flight;
+  wire load_accepted = load_request_reg && s_apb_pready && !s_apb_pslverr;
+  wire [31:0] loads_owed = loads_owed_reg + int'(load_accepted);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -296,8 +296,8 @@ module bceq_regs_commit_checker #(
       if (access_start) load_request_reg <= load_request;
       else if (s_apb_pready) load_request_reg <= 1'b0;
       loads_owed_reg <= loads_owed - int'(admit && adm_load);
-      bank0_flight <= bank0_flight + int'(admit && !next_bank) - int'(seg_done && !seg_done_bank);
-      bank1_flight <= bank1_flight + int'(admit && next_bank) - int'(seg_done && seg_done_bank);
+      bank0_flight   <= bank0_flight + int'(admit && !next_bank) - int'(seg_done && !seg_done_bank);
+      bank1_flight   <= bank1_flight + int'(admit && next_bank) - int'(seg_done && seg_done_bank);
     end
   end
 
@@ -340,8 +340,14 @@ module bceq_regs_commit_checker #(
   else $error("admission carries a load with %0d accepted requests owed", loads_owed);
   a_busy_counts :
   assert property (int'(bank0_busy_reg) == bank0_flight && int'(bank1_busy_reg) == bank1_flight)
-  else $error("in-flight counts %0d, %0d against %0d, %0d admitted and not finished",
-              bank0_busy_reg, bank1_busy_reg, bank0_flight, bank1_flight);
+  else
+    $error(
+        "in-flight counts %0d, %0d against %0d, %0d admitted and not finished",
+        bank0_busy_reg,
+        bank1_busy_reg,
+        bank0_flight,
+        bank1_flight
+    );
 
 endmodule
 

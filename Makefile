@@ -12,7 +12,7 @@ BUILD ?= build
 # every block of BLOCKS. A test named without a block is a test of the CPR
 # slice, so make test TEST=wiener_p16 SEED=7 runs one CPR test. A new block
 # adds its name here and its fragment dv/<block>/<block>.mk.
-BLOCKS := bcpr
+BLOCKS := bcpr bceq
 BLOCK ?=
 ifneq ($(filter-out $(BLOCKS),$(BLOCK)),)
 $(error BLOCK=$(BLOCK) is not one of $(BLOCKS))
@@ -45,4 +45,8 @@ mutants: $(addprefix mutants-,$(CHECK_BLOCKS))
 
 lint: $(addprefix lint-,$(CHECK_BLOCKS))
 
-coverage: $(addprefix coverage-,$(TEST_BLOCKS))
+# Line and branch coverage is measured on the CPR slice only so far; the
+# equalizer block's testbench runs under Verilator but its coverage run is not
+# built yet, as the README's known issues say.
+COVERAGE_BLOCKS := bcpr
+coverage: $(addprefix coverage-,$(filter $(COVERAGE_BLOCKS),$(TEST_BLOCKS)))

@@ -175,6 +175,9 @@ low on any beat and must hold the beat as AXI4-Stream requires.
   segment is padded (below).
 - While no segment is open, ``s_axis_tready`` is high only when a segment can
   be admitted. A start beat accepted then is admitted in the next cycle.
+  Because the decision is made a cycle ahead, it asks for the credits of the
+  longer of the window that the next admission would take and the staged
+  window, which a commit could still make the next one.
 - The cycle after a segment's last beat can accept the next start beat, so
   segments can follow each other without a gap, one every 1,024 / LANES
   cycles.
@@ -367,8 +370,11 @@ Error power
 
 For every segment, P = sum over its W symbols and both polarizations of
 e_r^2 + e_i^2, and EPOW = min(floor(P / 2^8), 2^32 - 1). ERROR_POWER takes
-the EPOW of each segment as its window's last beat passes the equalizer, and
-ERROR_POWER_HIGH is set then when EPOW > EPOW_THRESHOLD.
+the EPOW of each segment in windows' order, and ERROR_POWER_HIGH is set in
+the same cycle when EPOW > EPOW_THRESHOLD. This happens inside the block
+after the window's last error is formed, which is at most 24 cycles after
+the window's last beat has left ``m_axis``; firmware and the testbench
+allow that much before they read it.
 
 Taps
 ----
@@ -407,7 +413,10 @@ end of the first window that passes the equalizer after the write (its last
 beat equalized in a later cycle than the write), the tap state after that
 window, as carried to the next segment, is copied into the snapshot storage.
 SNAPSHOT_PENDING then clears, SNAPSHOT_VALID and SNAPSHOT_DONE are set and
-SNAPSHOT_SEGMENT takes the sequence number of that segment. The copy is held
+SNAPSHOT_SEGMENT takes the sequence number of that segment. The window end
+lies inside the block, a few cycles after the window's last span sample
+enters the equalizer, so a request made near a window end may take that
+window or the next one, and SNAPSHOT_SEGMENT tells which. The copy is held
 until the next request, so firmware can read SNAPSHOT (read only) at any
 pace. A read of SNAPSHOT while SNAPSHOT_VALID is clear ends with PSLVERR. A
 SNAPSHOT request while SNAPSHOT_PENDING is set ends with PSLVERR and changes
@@ -563,7 +572,7 @@ the cycle of a write, it means that setup cycle.
      - CD table of the shadow bank, word k = bin k: [15:0] H_r, [31:16]
        H_i, 1.0 = 16,384
 
-Counters are 32 bits and wrap. Sequence numbers are the admission count
+Counters are 32 bits and wrap. Reads of COMMIT and TAP_CTRL return zero. Sequence numbers are the admission count
 modulo 256. Fields not listed read as zero and ignore writes, except that a
 RING_COUNT above 16 is refused (see APB errors). "Kept" means that reset
 does not change the value. GUARD, RING_COUNT, CMA_RADIUS, RING and CD are
@@ -603,8 +612,10 @@ Event bits of EVENTS and IRQ_EN:
      - a segment is admitted while BANK_VALID is clear
 
 Writing 1 to an EVENTS bit clears it. An event that occurs in the cycle of
-the clearing write stays set. ``irq`` is high in the cycle after any bit of
-EVENTS AND IRQ_EN is set, and low in the cycle after none is.
+the clearing write stays set. ``irq`` is a register that takes, at the end of
+each cycle, whether any bit of EVENTS AND IRQ_EN is set with that cycle's
+updates applied. An event set in cycle C therefore raises ``irq`` in C + 1,
+and an IRQ_EN or EVENTS write with setup cycle S changes ``irq`` in S + 1.
 
 Modes and commit
 ----------------
@@ -654,7 +665,7 @@ Every access completes. The following end with PSLVERR and change nothing:
 - an address outside the map above, or one that is not a multiple of 4;
 - a write with PSTRB other than 0xF, to any address;
 - a write to a read-only register or to SNAPSHOT;
-- a RING_COUNT write of more than 16;
+- a RING_COUNT write whose field [4:0] is more than 16;
 - a shadow-bank access while SWAP_PENDING or SHADOW_BUSY is set;
 - a STAGED write or a LOAD request while LOAD_PENDING is set;
 - a SNAPSHOT request while SNAPSHOT_PENDING is set, and a SNAPSHOT read while

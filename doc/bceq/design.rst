@@ -121,6 +121,31 @@ window's last beat takes its taps, before any load of the next segment. A
 snapshot, a load and a window end in the same cycle are reported to the
 register unit one per cycle in that order.
 
+The unit testbench of the two units holds them to these latencies, counted
+from a beat's cycle on ``eq_in``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycles after
+     - Counted from
+   * - output beat to ``bceq_out``
+     - 9
+     - that beat
+   * - ``load_done``
+     - 4
+     - the span's first beat
+   * - ``snap_done``
+     - 5
+     - the span's last beat
+   * - ``seg_done``
+     - 25 at LANES 4, 27 at LANES 1
+     - the span's last beat
+   * - ``tap_saturated``
+     - 27
+     - the saturating beat
+
 With EQ_EN clear the filter runs on a fixed centre spike, which gives
 exactly sat_10(x) of the centre sample, and the tap state is not touched.
 

@@ -61,8 +61,9 @@ module bceq_adapt_checker #(
   a_landing_source :
   assert property (update |-> $past(lands, BEAT_TO_WRITE - 1))
   else $error("update landing without its beat");
+  // A reset edge writes the centre spike, which shows as a change at the next edge.
   a_state_writes :
-  assert property ($changed(state) |-> $past(update || load))
+  assert property ($changed(state) && $past(rst_n) |-> $past(update || load))
   else $error("tap state changed without an update or a load");
   a_load_alone :
   assert property (!(load && update))

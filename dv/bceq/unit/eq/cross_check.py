@@ -28,9 +28,13 @@ def compare(lanes, seed):
     banks = eq_ref.make_banks(rng)
     segments = eq_ref.make_segments(rng, lanes)
     spans = [eq_ref.make_span(rng, seg, lanes) for seg in segments]
+    cases, _ = eq_ref.make_reset_cases(seed, lanes, len(segments))
+    segments += [case["seg"] for case in cases]
+    spans += [case["x"] for case in cases]
+    cut = [False] * (len(segments) - len(cases)) + [bool(case["reset"]) for case in cases]
     state = eq_ref.reset_state()
     mismatches = 0
-    for seg, span in zip(segments, spans):
+    for seg, span, reset in zip(segments, spans, cut):
         x = np.zeros((2, 2048, 2), dtype=np.int64)
         for p in range(2):
             for k, value in span[p].items():
@@ -56,7 +60,7 @@ def compare(lanes, seed):
         if not same:
             mismatches += 1
             print("LANES %d seed %d segment %d: reference and model differ" % (lanes, seed, seg["seq"]))
-        state = new_state
+        state = eq_ref.reset_state() if reset else new_state
     return mismatches, len(segments)
 
 

@@ -20,6 +20,32 @@ COUNTS = {"y": 0, "e": 0, "tap": 0}
 # counts as equalized. A snapshot request before that cycle takes the window.
 WINDOW_END_LATENCY = 3
 
+# UNIT TIMING
+# Edges counted from the edge that samples a beat on eq_in. A beat's taps
+# are taken one edge before its window end would be, and an event made at
+# edge X is seen on its output in cycle X + 2.
+TAPS_TAKEN = WINDOW_END_LATENCY - 1
+FILTER_STAGES = 6
+ERROR_STAGES = 6
+POWER_STAGES = 5
+LOAD_EDGE = 2
+REPORT = 2
+OUTPUT_SEEN = TAPS_TAKEN + FILTER_STAGES + 1
+
+
+def input_pad(lanes):
+    # the loop is D - 1 edges: filter, pad, error, 3 gradient products, the
+    # lane sum, rounding and the tap write
+    return DELAY - 1 - FILTER_STAGES - ERROR_STAGES - 3 - (lanes.bit_length() - 1) - 2
+
+
+def power_seen(lanes):
+    return TAPS_TAKEN + FILTER_STAGES + input_pad(lanes) + ERROR_STAGES + POWER_STAGES + REPORT
+
+
+def saturation_seen():
+    return TAPS_TAKEN + DELAY - 1 + REPORT
+
 # DESCRIPTOR FIELDS
 D_SEQ = 0
 D_BANK = 8
@@ -79,10 +105,10 @@ def ring_radius2(energy, rde, bank):
     return bank["radius"][count - 1]
 
 
-def equalize(seg, x, state, bank, lanes):
+def equalize(seg, x, state, bank, lanes, hits=None):
     """One window. x[p][k] is sample k of polarization p (I, Q). Returns the
     symbols, the state carried to the next segment, EPOW and the number of
-    beats whose update saturated."""
+    beats whose update saturated. Those beats are added to hits."""
     start, length = seg["start"], seg["len"]
     beats = length // lanes
     adapt = adapts(seg)
@@ -103,6 +129,8 @@ def equalize(seg, x, state, bank, lanes):
                 state[word] = sat(total, 24)
             saturated_beats += hit
             COUNTS["tap"] += hit
+            if hit and hits is not None:
+                hits.append(beat - DELAY)
         taps = [v >> 8 for v in state]
         gradient = [0] * WORDS
         beat_symbols = []
@@ -243,6 +271,38 @@ def pack_beat(x, beat, lanes):
     return word
 
 
+def make_reset_cases(seed, lanes, first_seq):
+    """Segments cut by a reset 1 to 20 cycles after their last beat, with the
+    reset one cycle long and several, and whole segments between them."""
+    rng = random.Random(seed + 5000)
+    load = [rng.randint(-(1 << 23), (1 << 23) - 1) >> rng.choice([0, 4, 8]) for _ in range(WORDS)]
+    cases = []
+
+    def add(short, reset=None, after=0, gap=0, snap=None, **modes):
+        seg = dict(eq_en=1, rde=0, freeze=0, step_cma=rng.randint(9, 13), step_rde=0, bank=0, bank_valid=1, load=0,
+                   aborted=0, illegal=0, loud=0)
+        seg.update(modes)
+        seg["len"] = lanes * (rng.randint(1, 12) if short else rng.randint(DELAY + 2, DELAY + 12))
+        seg["start"] = rng.randint(3, 1021 - seg["len"])
+        seg["seq"] = (first_seq + len(cases)) % 256
+        cases.append(dict(seg=seg, x=make_span(rng, seg, lanes), reset=reset, after=after, gap=gap, snap=snap))
+
+    for delay in range(1, 21):
+        for low in (1, 2 + delay % 4):
+            modes = {}
+            if (delay, low) == (2, 1):
+                modes = dict(load=1)
+            elif delay % 5 == 3:
+                modes = dict(rde=1, step_rde=rng.randint(9, 12))
+            snap = "mid" if (delay, low) in ((2, 4), (12, 1)) else None
+            add((delay + low) % 3 == 0, reset=(delay, low), after=rng.choice([0, 0, 1, 3]), snap=snap, **modes)
+        if delay % 3 == 0:
+            add(delay % 2 == 0, gap=rng.choice([0, 0, 4, 40]))
+    add(False, gap=10)
+    add(False, gap=10, snap="mid")
+    return cases, load
+
+
 def write_vectors(out_dir, lanes, seed, gap_seed):
     rng = random.Random(seed)
     gap_rng = random.Random(gap_seed)
@@ -261,50 +321,53 @@ def write_vectors(out_dir, lanes, seed, gap_seed):
     if gap_seed < 100:
         gaps[13] = 0  # snapshot of window 13 and load of segment 14 at one boundary
 
+    # The reset cases follow with fixed gaps, so that their events do not
+    # depend on the gap seed.
+    runs = [dict(seg=seg, x=x, reset=None, after=0, gap=gap, snap=snap_plan.get(number))
+            for number, (seg, x, gap) in enumerate(zip(segments, spans, gaps))]
+    runs[-1]["gap"] += 60
+    reset_runs, reset_load = make_reset_cases(seed, lanes, len(segments))
+    runs += reset_runs
+    loads.append(reset_load)
+
     # REFERENCE
     state = reset_state()
     staged = [0] * WORDS
-    expected_out = []
-    closes = []
-    load_seqs = []
     load_number = 0
-    finals = []
-    for seg, x in zip(segments, spans):
+    for run in runs:
+        seg = run["seg"]
         if seg["load"]:
             staged = [v & 0xFFFFFF for v in loads[load_number]]
             state = list(loads[load_number])
             load_number += 1
-            load_seqs.append(seg["seq"])
-        symbols, state, epow, saturated_beats = equalize(seg, x, state, banks[seg["bank"]], lanes)
-        beats = len(symbols)
-        for beat, beat_symbols in enumerate(symbols):
-            word = 0
-            for p in range(2):
-                for lane in range(lanes):
-                    y_re, y_im = beat_symbols[lane][p]
-                    word |= ((y_re & 0x3FF) | (y_im & 0x3FF) << 10) << (20 * (p * lanes + lane))
-            expected_out.append((int(beat == beats - 1), word))
-        closes.append((seg["seq"], seg["bank"], epow, saturated_beats, list(state)))
-        finals.append(list(state))
+        run["hits"] = []
+        run["symbols"], state, run["epow"], run["saturated"] = equalize(seg, run["x"], state, banks[seg["bank"]],
+                                                                         lanes, run["hits"])
+        run["final"] = list(state)
+        if run["reset"]:
+            state = reset_state()
 
     # TIMELINE
     cycles = []
-    reset_cycles = 6
+    resets = set()
 
     def idle():
         return {"rst": 0, "valid": 0, "first": 0, "last": 0, "desc": 0, "data": 0, "we": 0, "addr": 0, "wdata": 0,
                 "snap": 0}
 
-    for _ in range(reset_cycles):
-        cycles.append(dict(idle(), rst=1))
+    def hold_reset(count):
+        for _ in range(count):
+            resets.add(len(cycles))
+            cycles.append(dict(idle(), rst=1))
+
+    hold_reset(6)
     for _ in range(4):
         cycles.append(idle())
     # the staged set of a load is written while earlier segments run, from
     # the span after the previous load on, so that a load can follow a
-    # window end at once
+    # window end at once. Reset cycles carry no write.
     pending_writes = []
     load_number = 0
-    window_ends = []
     snap_cycles = []
 
     def append(cycle):
@@ -313,44 +376,125 @@ def write_vectors(out_dir, lanes, seed, gap_seed):
             cycle = dict(cycle, we=1, addr=word, wdata=value & 0xFFFFFF)
         cycles.append(cycle)
 
-    if loads:
-        pending_writes.extend(enumerate(loads[0]))
-    for number, (seg, x) in enumerate(zip(segments, spans)):
+    pending_writes.extend(enumerate(loads[0]))
+    for run in runs:
+        seg = run["seg"]
         if seg["load"]:
             while pending_writes:
                 append(idle())
         first, last = span_limits(seg, lanes)
         desc = descriptor(seg)
-        span_start = len(cycles)
+        run["open"] = len(cycles)
         for beat in range(first, last + 1):
             append(dict(idle(), valid=1, first=int(beat == first), last=int(beat == last), desc=desc,
-                        data=pack_beat(x, beat, lanes)))
+                        data=pack_beat(run["x"], beat, lanes)))
         if seg["load"]:
             load_number += 1
             if load_number < len(loads):
                 pending_writes.extend(enumerate(loads[load_number]))
-        end = span_start + (last - first) + WINDOW_END_LATENCY
-        window_ends.append(end)
-        kind = snap_plan.get(number)
-        if kind == "mid":
-            snap_cycles.append(span_start + (last - first) // 2)
-        elif kind == "before":
-            snap_cycles.append(end - 1)
-        elif kind == "edge":
-            snap_cycles.append(end)
-        for _ in range(gaps[number]):
-            append(idle())
+        # a window beat is equalized in the cycle its last sample arrives
+        run["beat_cycles"] = [run["open"] + (2 * (seg["start"] + (beat + 1) * lanes - 1) + 5) // (2 * lanes) - first
+                              for beat in range(seg["len"] // lanes)]
+        run["last"] = run["open"] + last - first
+        run["end"] = run["last"] + WINDOW_END_LATENCY
+        if run["snap"] == "mid":
+            snap_cycles.append(run["open"] + (last - first) // 2)
+        elif run["snap"] == "before":
+            snap_cycles.append(run["end"] - 1)
+        elif run["snap"] == "edge":
+            snap_cycles.append(run["end"])
+        if run["reset"]:
+            delay, low = run["reset"]
+            for _ in range(delay - 1):
+                append(idle())
+            hold_reset(low)
+            for _ in range(run["after"]):
+                append(idle())
+        else:
+            for _ in range(run["gap"]):
+                append(idle())
     for _ in range(400):
         cycles.append(idle())
-    # the first window whose end cycle is later than the request; a request
-    # while one is pending would be refused by the registers, so none is made
-    snapshots = []
+    if pending_writes:
+        raise SystemExit("staged writes left over")
+
+    # EXPECTED
+    # A reset drops every segment in flight, with whatever it has not yet
+    # shown at the unit's outputs.
+    for run in runs:
+        run["cut"] = min([cycle for cycle in resets if cycle >= run["open"]], default=len(cycles))
+    expected_out = []
+    closes = []
+    events = []
+    masks = {}
+    for run in runs:
+        seg = run["seg"]
+        beats = len(run["symbols"])
+        for beat, beat_symbols in enumerate(run["symbols"]):
+            if run["beat_cycles"][beat] + OUTPUT_SEEN >= run["cut"]:
+                break
+            word = 0
+            for p in range(2):
+                for lane in range(lanes):
+                    y_re, y_im = beat_symbols[lane][p]
+                    word |= ((y_re & 0x3FF) | (y_im & 0x3FF) << 10) << (20 * (p * lanes + lane))
+            expected_out.append((int(beat == beats - 1), word))
+        for beat in run["hits"]:
+            seen = run["beat_cycles"][beat] + saturation_seen()
+            if seen < run["cut"]:
+                masks[seen] = masks.get(seen, 0) | 1
+        run["closed"] = run["end"] < run["cut"]
+        if run["closed"]:
+            closes.append((seg["seq"], seg["bank"], run["epow"], run["saturated"], run["final"]))
+        seen = run["last"] + power_seen(lanes)
+        if seen < run["cut"]:
+            events.append((seen, 2, "seg", (seg["seq"], seg["bank"], run["epow"])))
+        seen = run["open"] + LOAD_EDGE + REPORT
+        if seg["load"] and seen < run["cut"]:
+            events.append((seen, 1, "load", seg["seq"]))
+
+    # the first window whose end cycle is later than the request, unless a
+    # reset cancels the request first; a request while one is pending would
+    # be refused by the registers, so none is made
+    taken = []
     for at in snap_cycles:
-        window = next(number for number, end in enumerate(window_ends) if end > at)
-        if snapshots and snapshots[-1][2] == window:
-            raise SystemExit("snapshot requests %d cycles apart share window %d" % (at, window))
+        run = next(run for run in runs if run["end"] > at)
+        if any(at < cycle <= run["end"] for cycle in resets):
+            continue
+        if taken and taken[-1] is run:
+            raise SystemExit("snapshot requests %d cycles apart share window %02x" % (at, run["seg"]["seq"]))
         cycles[at]["snap"] = 1
-        snapshots.append((segments[window]["seq"], finals[window], window))
+        taken.append(run)
+        seen = run["end"] + REPORT
+        if seen < run["cut"]:
+            events.append((seen, 0, "snap", (run["seg"]["seq"], run["final"])))
+
+    # one event a cycle, snapshot before load before window end, and a reset
+    # clears those still waiting
+    waiting = []
+    seg_events = []
+    load_seqs = []
+    snapshots = []
+    events.sort(key=lambda event: event[0])
+    cycle = events[0][0] if events else 0
+    while events or waiting:
+        while events and events[0][0] == cycle:
+            waiting.append(events.pop(0))
+        if cycle in resets:
+            waiting = []
+        elif waiting:
+            event = min(waiting, key=lambda item: item[1])
+            waiting.remove(event)
+            masks[cycle] = masks.get(cycle, 0) | {"seg": 8, "snap": 4, "load": 2}[event[2]]
+            if event[2] == "seg":
+                seg_events.append(event[3])
+            elif event[2] == "load":
+                load_seqs.append(event[3])
+            else:
+                snapshots.append(event[3])
+        cycle += 1
+    if max(masks, default=0) >= len(cycles):
+        raise SystemExit("events after the last stimulus cycle")
 
     os.makedirs(out_dir, exist_ok=True)
     beat_digits = (96 * lanes + 3) // 4
@@ -366,14 +510,21 @@ def write_vectors(out_dir, lanes, seed, gap_seed):
         for seq, bank, epow, saturated_beats, taps in closes:
             handle.write("%02x %x %08x %04x %s\n" % (seq, bank, epow, saturated_beats,
                                                     "".join("%06x" % (v & 0xFFFFFF) for v in reversed(taps))))
+    with open(os.path.join(out_dir, "exp_seg.txt"), "w") as handle:
+        for seq, bank, epow in seg_events:
+            handle.write("%02x %x %08x\n" % (seq, bank, epow))
     with open(os.path.join(out_dir, "exp_load.txt"), "w") as handle:
         for seq in load_seqs:
             handle.write("%02x\n" % seq)
     with open(os.path.join(out_dir, "exp_snap.txt"), "w") as handle:
-        for seq, taps, _ in snapshots:
+        for seq, taps in snapshots:
             handle.write("%02x %s\n" % (seq, "".join("%06x" % (v & 0xFFFFFF) for v in reversed(taps))))
     with open(os.path.join(out_dir, "exp_staged.txt"), "w") as handle:
         handle.write("%s\n" % "".join("%06x" % (v & 0xFFFFFF) for v in reversed(staged)))
+    # seen in cycle: bit 3 seg_done, 2 snap_done, 1 load_done, 0 tap_saturated
+    with open(os.path.join(out_dir, "exp_events.txt"), "w") as handle:
+        for cycle in sorted(masks):
+            handle.write("%d %x\n" % (cycle, masks[cycle]))
     radius = threshold = count = cma = 0
     for number, bank in enumerate(banks):
         for ring in range(RINGS):
@@ -383,7 +534,10 @@ def write_vectors(out_dir, lanes, seed, gap_seed):
         cma |= bank["cma"] << (20 * number)
     with open(os.path.join(out_dir, "tables.txt"), "w") as handle:
         handle.write("%0160x\n%0160x\n%03x\n%010x\n" % (radius, threshold, count, cma))
-    return segments, spans, banks, loads, closes
+    summary = dict(segments=len(runs), saturating=sum(1 for run in runs if run["saturated"]),
+                   resets=sum(1 for run in runs if run["reset"]), dropped=sum(1 for run in runs if not run["closed"]),
+                   pulses=sum(bin(mask).count("1") for mask in masks.values()))
+    return summary
 
 
 def main():
@@ -393,10 +547,11 @@ def main():
     parser.add_argument("--gap-seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
-    segments, _, _, _, closes = write_vectors(args.out, args.lanes, args.seed, args.gap_seed)
-    saturating = sum(1 for close in closes if close[3])
-    print("%d segments, %d with saturated updates, saturations: %d y, %d e, %d tap updates" % (
-        len(segments), saturating, COUNTS["y"], COUNTS["e"], COUNTS["tap"]))
+    summary = write_vectors(args.out, args.lanes, args.seed, args.gap_seed)
+    print("%d segments, %d with saturated updates, %d cut by a reset (%d windows dropped), %d event pulses, "
+          "saturations: %d y, %d e, %d tap updates" % (
+              summary["segments"], summary["saturating"], summary["resets"], summary["dropped"], summary["pulses"],
+              COUNTS["y"], COUNTS["e"], COUNTS["tap"]))
 
 
 if __name__ == "__main__":

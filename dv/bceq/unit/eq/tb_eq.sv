@@ -82,11 +82,12 @@ module tb_eq;
   // EXPECTED VALUES
   logic                exp_last       [$];
   logic  [  OUT_W-1:0] exp_out        [$];
-  logic  [        7:0] exp_close_seq  [$];
-  logic                exp_close_bank [$];
-  logic  [       31:0] exp_close_epow [$];
   int                  exp_close_sat  [$];
   logic  [STATE_W-1:0] exp_close_state[$];
+  logic  [        7:0] exp_seg_seq    [$];
+  logic                exp_seg_bank   [$];
+  logic  [       31:0] exp_seg_epow   [$];
+  logic  [        3:0] exp_pulses     [int];
   logic  [        7:0] exp_load_seq   [$];
   logic  [        7:0] exp_snap_seq   [$];
   logic  [STATE_W-1:0] exp_snap_state [$];
@@ -112,6 +113,8 @@ module tb_eq;
     logic [STATE_W-1:0] state;
     logic last;
     logic [OUT_W-1:0] beat;
+    int at;
+    logic [3:0] pulse;
 
     if (!$value$plusargs("dir=%s", dir)) $fatal(1, "no +dir");
     if (!$value$plusargs("dump=%s", dump_name)) dump_name = {dir, "/dump.txt"};
@@ -130,12 +133,21 @@ module tb_eq;
     while ($fscanf(
         handle, "%h %h %h %h %h\n", seq, bank, epow, saturated, state
     ) == 5) begin
-      exp_close_seq.push_back(seq);
-      exp_close_bank.push_back(bank);
-      exp_close_epow.push_back(epow);
       exp_close_sat.push_back(saturated);
       exp_close_state.push_back(state);
     end
+    $fclose(handle);
+    handle = $fopen({dir, "/exp_seg.txt"}, "r");
+    while ($fscanf(
+        handle, "%h %h %h\n", seq, bank, epow
+    ) == 3) begin
+      exp_seg_seq.push_back(seq);
+      exp_seg_bank.push_back(bank);
+      exp_seg_epow.push_back(epow);
+    end
+    $fclose(handle);
+    handle = $fopen({dir, "/exp_events.txt"}, "r");
+    while ($fscanf(handle, "%d %h\n", at, pulse) == 2) exp_pulses[at] = pulse;
     $fclose(handle);
     handle = $fopen({dir, "/exp_load.txt"}, "r");
     while ($fscanf(handle, "%h\n", seq) == 1) exp_load_seq.push_back(seq);
@@ -206,6 +218,34 @@ module tb_eq;
     stim_done   <= 1'b1;
   end
 
+  // CYCLE OF THE STIMULUS LINE SAMPLED AT EACH EDGE
+  int cycle = -1;
+
+  always @(negedge clk) cycle <= cycle + 1;
+
+  // EVENT PULSES, EVERY CYCLE OUT OF RESET
+  int pulse_errors = 0;
+
+  always @(posedge clk) begin
+    logic [3:0] expected;
+    if (rst_n) begin
+      expected = exp_pulses.exists(cycle) ? exp_pulses[cycle] : 4'b0000;
+      checks++;
+      if ({seg_done, snap_done, load_done, tap_saturated} !== expected) begin
+        pulse_errors++;
+        fail($sformatf(
+             "cycle %0d: seg_done %b snap_done %b load_done %b tap_saturated %b, expected %b",
+             cycle,
+             seg_done,
+             snap_done,
+             load_done,
+             tap_saturated,
+             expected
+             ));
+      end
+    end
+  end
+
   // OUTPUT BEATS
   int beats_seen = 0;
 
@@ -236,7 +276,9 @@ module tb_eq;
 
   always @(posedge clk) begin
     int window_pulses;
-    if (rst_n) begin
+    if (!rst_n) begin
+      pulses <= 0;
+    end else begin
       window_pulses = pulses + tap_saturated;
       if (dut.err_close) begin
         checks++;
@@ -273,19 +315,19 @@ module tb_eq;
     if (rst_n && (seg_done + load_done + snap_done > 1)) fail("two events in one cycle");
     if (rst_n && seg_done) begin
       checks++;
-      if (seg_seen >= exp_close_seq.size()) begin
+      if (seg_seen >= exp_seg_seq.size()) begin
         fail("extra seg_done");
-      end else if (event_seq !== exp_close_seq[seg_seen] || seg_done_bank !== exp_close_bank[seg_seen] ||
-                   seg_epow !== exp_close_epow[seg_seen]) begin
+      end else if (event_seq !== exp_seg_seq[seg_seen] || seg_done_bank !== exp_seg_bank[seg_seen] ||
+                   seg_epow !== exp_seg_epow[seg_seen]) begin
         fail($sformatf(
              "seg_done %0d: seq %h bank %b epow %h, expected %h %b %h",
              seg_seen,
              event_seq,
              seg_done_bank,
              seg_epow,
-             exp_close_seq[seg_seen],
-             exp_close_bank[seg_seen],
-             exp_close_epow[seg_seen]
+             exp_seg_seq[seg_seen],
+             exp_seg_bank[seg_seen],
+             exp_seg_epow[seg_seen]
              ));
       end
       $fdisplay(dump, "seg %h %b %h", event_seq, seg_done_bank, seg_epow);
@@ -350,15 +392,15 @@ module tb_eq;
       fail($sformatf("%0d beats, expected %0d", beats_seen, exp_out.size()));
     if (windows_seen != exp_close_state.size())
       fail($sformatf("%0d window ends, expected %0d", windows_seen, exp_close_state.size()));
-    if (seg_seen != exp_close_seq.size())
-      fail($sformatf("%0d seg_done, expected %0d", seg_seen, exp_close_seq.size()));
+    if (seg_seen != exp_seg_seq.size())
+      fail($sformatf("%0d seg_done, expected %0d", seg_seen, exp_seg_seq.size()));
     if (load_seen != exp_load_seq.size())
       fail($sformatf("%0d load_done, expected %0d", load_seen, exp_load_seq.size()));
     if (snap_seen != exp_snap_seq.size())
       fail($sformatf("%0d snap_done, expected %0d", snap_seen, exp_snap_seq.size()));
     $fclose(dump);
-    $display("%0d beats, %0d windows, %0d checks, %0d errors", beats_seen, windows_seen, checks,
-             errors);
+    $display("%0d beats, %0d windows, %0d checks, %0d errors (%0d cycles with wrong event pulses)",
+             beats_seen, windows_seen, checks, errors, pulse_errors);
     if (errors == 0) $display("1 passed, 0 failed");
     else $display("0 passed, 1 failed");
     $finish;

@@ -188,9 +188,9 @@ module bcpr_fd_mimo_latency_formal #(
   localparam integer HEAD_SLOTS = 6;
   localparam integer DATA_W = LANES * 4 * `BCPR_FFT_W;
   localparam integer ITEM_SELF = 2 * DATA_W + 2 * BEAT_W;
-  localparam integer ITEM_LAST = ITEM_SELF + 1;
-  localparam integer ITEM_W = ITEM_SELF + 3;
-  localparam integer CTL_LAST = 2 * 10 + 11 + 2;
+  localparam integer ITEM_LAST = ITEM_SELF + 1 + 11 + (11 - BEAT_W);  // after the index and wrap
+  localparam integer ITEM_W = ITEM_LAST + 2;
+  localparam integer CTL_LAST = 2 * 10 + 2 * 11 + 11 + 2;
   localparam integer DUT_STAGES = 13;
   localparam [NUM_W-1:0] DELAY = NUM_W'(2);  // reference queue, push to first issue
   localparam [NUM_W-1:0] PUSH_BOUND = NUM_W'(2 + 5 * BEATS / 4);

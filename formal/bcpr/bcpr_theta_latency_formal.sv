@@ -37,7 +37,6 @@ module bcpr_theta_latency_formal #(
   logic [            11:0] s2_beats;
   logic                    y_valid;
   logic                    y_first;
-  logic                    y_last;
   logic [            10:0] y_index;
   logic [`BCPR_DESC_W-1:0] y_desc;
 
@@ -92,7 +91,6 @@ module bcpr_theta_latency_formal #(
       .s2_idle       (1'b1),
       .y_valid       (y_valid),
       .y_first       (y_first),
-      .y_last        (y_last),
       .y_index       (y_index),
       .y_desc        (y_desc)
   );

@@ -47,7 +47,7 @@ module bcpr_theta_waits_formal #(
   logic s2_idle;
   logic y_valid;
   logic y_first;
-  logic y_last;
+  wire y_last = dut.y_last;  // internal to the control
   logic [10:0] y_index;
   logic [`BCPR_DESC_W-1:0] y_desc;
 
@@ -119,7 +119,6 @@ module bcpr_theta_waits_formal #(
       .s2_idle       (s2_idle),
       .y_valid       (y_valid),
       .y_first       (y_first),
-      .y_last        (y_last),
       .y_index       (y_index),
       .y_desc        (y_desc)
   );

@@ -31,7 +31,6 @@ module bcpr_wiener_latency_formal #(
   logic [                          31:0] d_rdata;
   logic                                  z_valid;
   logic [LANES*8*`BCPR_OUT_SAMPLE_W-1:0] z_data;
-  logic [                     LANES-1:0] z_lane_en;
   logic [                     LANES-1:0] z_pilot;
   logic                                  z_first;
   logic                                  z_last;
@@ -61,7 +60,6 @@ module bcpr_wiener_latency_formal #(
       .d_rdata     (d_rdata),
       .z_valid     (z_valid),
       .z_data      (z_data),
-      .z_lane_en   (z_lane_en),
       .z_pilot     (z_pilot),
       .z_first     (z_first),
       .z_last      (z_last),

@@ -46,6 +46,7 @@ module bcpr_fd_mimo #(
   localparam integer REPACK_W = SPECTRA * 2 * `BCPR_IFFT_W;
   localparam integer Y_W = 2 * 2 * `BCPR_IFFT_W;  // Y1 over Y0
   localparam integer BIN_W = `BCPR_LOG2_NFFT;
+  localparam integer INDEX_W = 11;  // linear phase table index
 
   // Pipeline positions after the pair register
   localparam integer AT_MAC = 1;
@@ -55,7 +56,8 @@ module bcpr_fd_mimo #(
 
   // Control bus fields
   localparam integer CTL_K = 0;
-  localparam integer CTL_M = PAIRS * 10;
+  localparam integer CTL_INDEX = PAIRS * 10;
+  localparam integer CTL_M = CTL_INDEX + PAIRS * INDEX_W;
   localparam integer CTL_SLOT = CTL_M + 11;
   localparam integer CTL_LAST = CTL_SLOT + 2;
   localparam integer CTL_SEG = CTL_LAST + 1;
@@ -75,32 +77,35 @@ module bcpr_fd_mimo #(
   end
 
   // PAIRING
-  wire                    pair_valid;
-  wire [    PAIRS*10-1:0] pair_k;
-  wire [PAIRS*ZBIN_W-1:0] pair_zk;
-  wire [PAIRS*ZBIN_W-1:0] pair_zn;
-  wire                    pair_seg;
-  wire                    pair_last;
-  wire                    pair_half;
+  wire                     pair_valid;
+  wire [     PAIRS*10-1:0] pair_k;
+  wire [PAIRS*INDEX_W-1:0] pair_index;
+  wire [ PAIRS*ZBIN_W-1:0] pair_zk;
+  wire [ PAIRS*ZBIN_W-1:0] pair_zn;
+  wire                     pair_seg;
+  wire                     pair_last;
+  wire                     pair_half;
 
   bcpr_fd_pair #(
       .LANES(LANES)
   ) u_pair (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .bin_valid (bin_valid),
-      .bin_data0 (bin_data0),
-      .bin_data1 (bin_data1),
-      .bin_first (bin_first),
-      .bin_last  (bin_last),
-      .in_seg    (in_seg),
-      .pair_valid(pair_valid),
-      .pair_k    (pair_k),
-      .pair_zk   (pair_zk),
-      .pair_zn   (pair_zn),
-      .pair_seg  (pair_seg),
-      .pair_last (pair_last),
-      .pair_half (pair_half)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .bin_valid       (bin_valid),
+      .bin_data0       (bin_data0),
+      .bin_data1       (bin_data1),
+      .bin_first       (bin_first),
+      .bin_last        (bin_last),
+      .bin_first_sample(bin_desc[`BCPR_D_FIRST]),
+      .in_seg          (in_seg),
+      .pair_valid      (pair_valid),
+      .pair_k          (pair_k),
+      .pair_index      (pair_index),
+      .pair_zk         (pair_zk),
+      .pair_zn         (pair_zn),
+      .pair_seg        (pair_seg),
+      .pair_last       (pair_last),
+      .pair_half       (pair_half)
   );
 
   wire pair_bank = context_reg[pair_seg][`BCPR_D_BANK];
@@ -111,7 +116,7 @@ module bcpr_fd_mimo #(
   reg [AT_WRITE:1] valid_pipe_reg;
   reg [CTL_W-1:0] control_pipe_reg[1:AT_WRITE];
   wire [CTL_W-1:0] control_issue = {
-    pair_half, pair_seg, pair_last, pair_spec_slot, pair_first, pair_k
+    pair_half, pair_seg, pair_last, pair_spec_slot, pair_first, pair_index, pair_k
   };
 
   always @(posedge clk) begin
@@ -130,8 +135,7 @@ module bcpr_fd_mimo #(
     end
   end
 
-  wire [PAIRS*10-1:0] shift_k_all = control_pipe_reg[AT_SHIFT_INDEX][CTL_K+:PAIRS*10];
-  wire [10:0] shift_m = control_pipe_reg[AT_SHIFT_INDEX][CTL_M+:11];
+  wire [PAIRS*INDEX_W-1:0] shift_index_all = control_pipe_reg[AT_SHIFT_INDEX][CTL_INDEX+:PAIRS*INDEX_W];
   wire [CTL_W-1:0] control_write = control_pipe_reg[AT_WRITE];
 
   // C TABLE
@@ -169,7 +173,7 @@ module bcpr_fd_mimo #(
     for (lane = 0; lane < PAIRS; lane = lane + 1) begin : g_lane
       wire [9:0] issue_k = pair_k[lane*10+:10];
       wire [9:0] mac_k = control_pipe_reg[AT_MAC][CTL_K+lane*10+:10];
-      wire [9:0] shift_k = shift_k_all[lane*10+:10];
+      wire [INDEX_W-1:0] shift_index = shift_index_all[lane*INDEX_W+:INDEX_W];
       wire [9:0] before_repack_k = control_pipe_reg[AT_REPACK-1][CTL_K+lane*10+:10];
       wire before_repack_odd = control_pipe_reg[AT_REPACK-1][CTL_M];
       wire [9:0] write_k = control_write[CTL_K+lane*10+:10];
@@ -219,8 +223,7 @@ module bcpr_fd_mimo #(
           .OUTS(OUTS)
       ) u_shift (
           .clk    (clk),
-          .k      (shift_k),
-          .m      (shift_m),
+          .index  (shift_index),
           .t      (t),
           .t_shift(t_shift)
       );

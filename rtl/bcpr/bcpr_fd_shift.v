@@ -6,9 +6,7 @@ module bcpr_fd_shift #(
 ) (
     input wire clk,
 
-    // Bin and first sample, two cycles ahead of t
-    input wire [ 9:0] k,
-    input wire [10:0] m,
+    input wire [10:0] index,  // k m modulo 2,048, two cycles ahead of t
 
     input  wire [OUTS*2*`BCPR_IFFT_W-1:0] t,
     output wire [OUTS*2*`BCPR_IFFT_W-1:0] t_shift  // five cycles after t
@@ -30,8 +28,6 @@ module bcpr_fd_shift #(
   localparam integer K23_HIGH_W = TW - LOW_W + EW;
 
   // TWIDDLE INDEX
-  wire [10:0] index = k * m;
-
   reg [PHASE_W-1:0] phase_reg;
   reg [1:0] quadrant_index_reg;
 

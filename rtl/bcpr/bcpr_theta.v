@@ -34,7 +34,6 @@ module bcpr_theta #(
     output wire                                  y_valid,
     output wire [LANES*8*`BCPR_OUT_SAMPLE_W-1:0] y_data,
     output wire                                  y_first,
-    output wire                                  y_last,
     output wire [                          10:0] y_index,
     output wire [              `BCPR_DESC_W-1:0] y_desc
 );
@@ -89,7 +88,6 @@ module bcpr_theta #(
       .s2_idle       (s2_idle),
       .y_valid       (y_valid),
       .y_first       (y_first),
-      .y_last        (y_last),
       .y_index       (y_index),
       .y_desc        (y_desc)
   );

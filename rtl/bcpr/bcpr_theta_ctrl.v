@@ -41,7 +41,6 @@ module bcpr_theta_ctrl #(
     // STAGE-1 OUTPUT CONTROL
     output wire                    y_valid,
     output wire                    y_first,
-    output wire                    y_last,
     output wire [            10:0] y_index,
     output wire [`BCPR_DESC_W-1:0] y_desc
 );
@@ -254,6 +253,7 @@ module bcpr_theta_ctrl #(
   reg credit_ok_reg;
   reg s2_busy_reg;
   reg y_recent_reg;
+  wire y_last;
   reg [`BCPR_DESC_W-1:0] active_desc_reg;
   reg s2_start_reg;
   reg [CREDIT_W-1:0] s2_beats_reg;

@@ -261,7 +261,6 @@ module bcpr_top #(
       .y_valid      (y_valid),
       .y_data       (y_data),
       .y_first      (y_first),
-      .y_last       (),
       .y_index      (y_index),
       .y_desc       (y_desc)
   );
@@ -322,7 +321,6 @@ module bcpr_top #(
       .d_rdata     (d_rdata),
       .z_valid     (z_valid),
       .z_data      (z_data),
-      .z_lane_en   (),
       .z_pilot     (z_pilot),
       .z_first     (z_first),
       .z_last      (z_last),

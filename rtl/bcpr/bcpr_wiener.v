@@ -33,7 +33,6 @@ module bcpr_wiener #(
     // STAGE-2 OUTPUT
     output wire                                  z_valid,
     output wire [LANES*8*`BCPR_OUT_SAMPLE_W-1:0] z_data,
-    output wire [                     LANES-1:0] z_lane_en,
     output wire [                     LANES-1:0] z_pilot,
     output wire                                  z_first,
     output wire                                  z_last,
@@ -61,7 +60,7 @@ module bcpr_wiener #(
   localparam integer LATENCY = 24;
   localparam integer LINE_DELAY = UNIT_STAGE - 1;  // odd, from the input
   localparam integer LINE_DEPTH = 32;
-  localparam integer LINE_W = DESC_W + 2 * LANES + BEAT_W;
+  localparam integer LINE_W = DESC_W + LANES + BEAT_W;
 
   integer stage;
   integer lane;
@@ -177,7 +176,7 @@ module bcpr_wiener #(
       .clk     (clk),
       .rst_n   (rst_n),
       .delay   (LINE_DELAY[4:0]),
-      .in_data ({w_desc, w_pilot, w_lane_en, w_y}),
+      .in_data ({w_desc, w_pilot, w_y}),
       .out_data(line_out)
   );
 
@@ -267,8 +266,8 @@ module bcpr_wiener #(
   assign evt_est_zero = est_zero_reg;
 
   // FLAGS AND DESCRIPTOR TO THE OUTPUT
-  reg [DESC_W+2*LANES-1:0] side_reg   [UNIT_STAGE:LATENCY];
-  reg [        DESC_W-1:0] z_desc_reg;
+  reg [DESC_W+LANES-1:0] side_reg   [UNIT_STAGE:LATENCY];
+  reg [      DESC_W-1:0] z_desc_reg;
 
   always @(posedge clk) begin
     side_reg[UNIT_STAGE] <= line_out[LINE_W-1:BEAT_W];
@@ -276,16 +275,15 @@ module bcpr_wiener #(
       side_reg[stage] <= side_reg[stage-1];
     end
     if (valid_reg[LATENCY-1] && first_reg[LATENCY-1]) begin
-      z_desc_reg <= side_reg[LATENCY-1][2*LANES+:DESC_W];
+      z_desc_reg <= side_reg[LATENCY-1][LANES+:DESC_W];
     end
   end
 
-  assign z_valid   = valid_reg[LATENCY];
-  assign z_first   = first_reg[LATENCY];
-  assign z_last    = last_reg[LATENCY];
-  assign z_data    = z_beat;
-  assign z_lane_en = side_reg[LATENCY][LANES-1:0];
-  assign z_pilot   = side_reg[LATENCY][2*LANES-1:LANES];
-  assign z_desc    = z_desc_reg;
+  assign z_valid = valid_reg[LATENCY];
+  assign z_first = first_reg[LATENCY];
+  assign z_last  = last_reg[LATENCY];
+  assign z_data  = z_beat;
+  assign z_pilot = side_reg[LATENCY][LANES-1:0];
+  assign z_desc  = z_desc_reg;
 
 endmodule

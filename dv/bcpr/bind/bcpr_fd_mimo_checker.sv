@@ -14,10 +14,16 @@ module bcpr_fd_mimo_checker #(
     input logic [13:0] c_addr,
     input logic [31:0] c_wdata,
     input logic        c_ack,
-    input logic        spec_done
+    input logic        spec_done,
+
+    input logic                                 pair_valid,
+    input logic [((LANES == 4) ? 2 : 1)*10-1:0] pair_k,
+    input logic [((LANES == 4) ? 2 : 1)*11-1:0] pair_index,
+    input logic [                         10:0] pair_first
 );
 
   localparam integer BEATS = `BCPR_NFFT / LANES;
+  localparam integer PAIRS = (LANES == 4) ? 2 : 1;
 
   // A reset cycle is one that samples rst_n low. The disable condition reads
   // rst_n after the edge, so this flag adds the last cycle of a reset.
@@ -78,6 +84,26 @@ module bcpr_fd_mimo_checker #(
   assert property (c_ack |-> c_req);
   a_ack_pulse :
   assert property (c_ack |=> !c_ack);
+
+  // LINEAR PHASE INDEX
+  // The accumulated index of every lane is its bin times the first sample,
+  // modulo 2,048.
+  genvar lane;
+  generate
+    for (lane = 0; lane < PAIRS; lane = lane + 1) begin : g_index
+      a_index_exact :
+      assert property (pair_valid |->
+          pair_index[11*lane+:11] == 11'(22'(pair_k[10*lane+:10]) * 22'(pair_first)))
+      else
+        $error(
+            "lane %0d: index %0d for bin %0d and first sample %0d",
+            lane,
+            pair_index[11*lane+:11],
+            pair_k[10*lane+:10],
+            pair_first
+        );
+    end
+  endgenerate
 
 endmodule
 
@@ -293,17 +319,21 @@ endmodule
 bind bcpr_fd_mimo bcpr_fd_mimo_checker #(
     .LANES(LANES)
 ) u_fd_mimo_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .bin_valid(bin_valid),
-    .bin_first(bin_first),
-    .bin_last (bin_last),
-    .c_req    (c_req),
-    .c_we     (c_we),
-    .c_addr   (c_addr),
-    .c_wdata  (c_wdata),
-    .c_ack    (c_ack),
-    .spec_done(spec_done)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .bin_valid (bin_valid),
+    .bin_first (bin_first),
+    .bin_last  (bin_last),
+    .c_req     (c_req),
+    .c_we      (c_we),
+    .c_addr    (c_addr),
+    .c_wdata   (c_wdata),
+    .c_ack     (c_ack),
+    .spec_done (spec_done),
+    .pair_valid(pair_valid),
+    .pair_k    (pair_k),
+    .pair_index(pair_index),
+    .pair_first(pair_first)
 );
 
 bind bcpr_fd_pair bcpr_fd_pair_checker #(

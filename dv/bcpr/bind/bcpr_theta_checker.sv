@@ -206,7 +206,7 @@ bind bcpr_theta bcpr_theta_checker #(
     .s2_idle       (s2_idle),
     .y_valid       (y_valid),
     .y_first       (y_first),
-    .y_last        (y_last),
+    .y_last        (u_ctrl.y_last),
     .y_index       (y_index),
     .y_desc        (y_desc)
 );

@@ -21,7 +21,6 @@ module bcpr_wiener_checker #(
     input logic                                  d_ack,
     input logic                                  z_valid,
     input logic [LANES*8*`BCPR_OUT_SAMPLE_W-1:0] z_data,
-    input logic [                     LANES-1:0] z_lane_en,
     input logic                                  z_first,
     input logic                                  z_last,
     input logic [              `BCPR_DESC_W-1:0] z_desc,
@@ -90,16 +89,15 @@ module bcpr_wiener_checker #(
   a_z_from_w :
   assert property (z_valid |-> $past(w_valid, LATENCY))
   else $error("z beat without a w beat");
-  a_z_lanes :
-  assert property (z_valid |-> z_lane_en == $past(w_lane_en, LATENCY));
 
   // BYPASS IS EXACT
   // With S2 clear, and on lanes outside the window, z equals y.
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       a_bypass :
-      assert property (z_valid && (!z_desc[`BCPR_D_S2] || !z_lane_en[lane]) |->
-          z_data[SYMBOL_W*lane+:SYMBOL_W] == $past(
+      assert property (z_valid && (!z_desc[`BCPR_D_S2] || !$past(
+          w_lane_en[lane], LATENCY
+      )) |-> z_data[SYMBOL_W*lane+:SYMBOL_W] == $past(
           w_y[SYMBOL_W*lane+:SYMBOL_W], LATENCY
       ))
       else $error("bypassed lane %0d changed", lane);
@@ -159,7 +157,6 @@ bind bcpr_wiener bcpr_wiener_checker #(
     .d_ack       (d_ack),
     .z_valid     (z_valid),
     .z_data      (z_data),
-    .z_lane_en   (z_lane_en),
     .z_first     (z_first),
     .z_last      (z_last),
     .z_desc      (z_desc),

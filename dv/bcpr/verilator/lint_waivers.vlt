@@ -5,12 +5,6 @@
 // PPROT is a port of the APB4 slave that the specification ignores
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bcpr/bcpr_top.v" -match "*'s_apb_pprot'*"
 
-// theta still drives y_last, which bcpr_pilot no longer reads; it ends a y stream from the descriptor's LAST
-lint_off -rule PINCONNECTEMPTY -file "*rtl/bcpr/bcpr_top.v" -match "*'y_last'*"
-
-// the Wiener bank still drives z_lane_en, which bcpr_out no longer reads; it realigns lanes from START
-lint_off -rule PINCONNECTEMPTY -file "*rtl/bcpr/bcpr_top.v" -match "*'z_lane_en'*"
-
 // the descriptor travels whole with the window; bcpr_out reads START and BANK only
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bcpr/bcpr_out.v" -match "*'z_desc'*"
 

@@ -2,7 +2,7 @@
 # Runs the bcpr_fd_mimo unit test at LANES 1 and 4 against the Python reference
 set -euo pipefail
 cd "$(dirname "$0")/../../../.."
-build=build/mimo
+build=${BUILD:-build}/mimo
 mkdir -p "$build"
 seeds=${SEEDS:-"1 2"}
 status=0

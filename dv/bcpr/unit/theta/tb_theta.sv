@@ -47,7 +47,7 @@ module tb_theta;
   logic                    y_valid;
   logic [  OUT_BEAT_W-1:0] y_data;
   logic                    y_first;
-  logic                    y_last;
+  logic                    y_last;  // internal to the unit's control
   logic [            10:0] y_index;
   logic [`BCPR_DESC_W-1:0] y_desc;
 
@@ -76,10 +76,11 @@ module tb_theta;
       .y_valid      (y_valid),
       .y_data       (y_data),
       .y_first      (y_first),
-      .y_last       (y_last),
       .y_index      (y_index),
       .y_desc       (y_desc)
   );
+
+  assign y_last = u_dut.u_ctrl.y_last;
 
   // REFERENCE DATA
   logic [`BCPR_DESC_W-1:0] ref_desc [      SEGMENTS];

@@ -2,7 +2,7 @@
 # Runs the bcpr_wiener unit test against the Python reference at LANES 1 and 4
 set -euo pipefail
 cd "$(dirname "$0")/../../../.."
-build=build/stage2/wiener
+build=${BUILD:-build}/stage2/wiener
 mkdir -p "$build"
 seeds=${SEEDS:-"1 2 3"}
 status=0

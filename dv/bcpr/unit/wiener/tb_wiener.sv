@@ -35,7 +35,6 @@ module tb_wiener;
   logic [          31:0] d_rdata;
   logic                  z_valid;
   logic [    BEAT_W-1:0] z_data;
-  logic [     LANES-1:0] z_lane_en;
   logic [     LANES-1:0] z_pilot;
   logic                  z_first;
   logic                  z_last;
@@ -77,7 +76,6 @@ module tb_wiener;
       .d_rdata     (d_rdata),
       .z_valid     (z_valid),
       .z_data      (z_data),
-      .z_lane_en   (z_lane_en),
       .z_pilot     (z_pilot),
       .z_first     (z_first),
       .z_last      (z_last),
@@ -88,7 +86,6 @@ module tb_wiener;
   // EXPECTED BEATS
   logic               first_q             [$];
   logic               last_q              [$];
-  logic  [ LANES-1:0] enable_q            [$];
   logic  [ LANES-1:0] pilot_q             [$];
   logic  [DESC_W-1:0] desc_q              [$];
   logic  [BEAT_W-1:0] z_q                 [$];
@@ -131,8 +128,7 @@ module tb_wiener;
           fail($sformatf("beat %0d: latency %0d", received, cycle - sent_cycle[received]));
         if (z_data !== z_q[received])
           fail($sformatf("beat %0d: z %h expected %h", received, z_data, z_q[received]));
-        if (z_lane_en !== enable_q[received] || z_pilot !== pilot_q[received])
-          fail($sformatf("beat %0d: lane flags", received));
+        if (z_pilot !== pilot_q[received]) fail($sformatf("beat %0d: pilot flags", received));
         if (z_first !== first_q[received] || z_last !== last_q[received])
           fail($sformatf("beat %0d: first/last %b%b", received, z_first, z_last));
         if (z_desc !== desc_q[received]) fail($sformatf("beat %0d: desc %h", received, z_desc));
@@ -653,7 +649,6 @@ module tb_wiener;
     ) == 7) begin
       first_q.push_back(first);
       last_q.push_back(last);
-      enable_q.push_back(enables);
       pilot_q.push_back(pilots);
       desc_q.push_back(desc);
       z_q.push_back(zs);

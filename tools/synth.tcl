@@ -8,13 +8,20 @@ set boxes [lindex $argv 6]
 set keep_stages [expr {[lindex $argv 7] eq "1"}]
 set apart [expr {[lindex $argv 8] eq "1"}]
 set linked [expr {[lindex $argv 9] eq "1"}]
+set kept [lindex $argv 10]
+set block [lindex $argv 11]
+if {$block eq ""} {
+  set block bcpr
+}
+set constraints $repo/syn/$block
 source [file dirname [info script]]/libraries.tcl
 
 # SOURCES
-# The whole file list is read, and the top picks the unit with its submodules.
+# The block's whole file list is read, and the top picks the unit with its
+# submodules.
 set files {}
 set folders {}
-set list_file [open $repo/rtl/bcpr/bcpr.f]
+set list_file [open $repo/rtl/$block/$block.f]
 foreach line [split [read $list_file] "\n"] {
   set line [string trim $line]
   if {[string match "+incdir+*" $line]} {
@@ -40,18 +47,28 @@ foreach box $boxes {
 read_rtl {*}$read_args $files
 set_design_rules -same_polarity
 
+# Kept modules keep the ports of their text and nothing crosses their borders,
+# so that each can be proved alone against its RTL. Each place is built with
+# the times of the whole design, which cost 41 ps of slack on bcpr_theta where
+# building each module once for all its places cost 195.
+if {[llength $kept] > 0} {
+  set_keep_hierarchy -in_place $kept
+}
+
 # CONSTRAINTS
 # The block's own files: the unit's ports take the block's port budgets.
-read_sdc $repo/syn/bcpr/bcpr.sdc
-read_sdc $repo/syn/bcpr/bcpr_synth.sdc
-if {$linked} {
-  read_sdc $repo/syn/bcpr/bcpr_link.sdc
+read_sdc $constraints/$block.sdc
+if {[file exists $constraints/${block}_synth.sdc]} {
+  read_sdc $constraints/${block}_synth.sdc
+}
+if {$linked && [file exists $constraints/${block}_link.sdc]} {
+  read_sdc $constraints/${block}_link.sdc
 }
 
 # A unit synthesized in parts gives each part its boundary with the others:
 # the submodules synthesized apart, and the rest of the unit around them.
-if {($apart || [llength $boxes] > 0) && [file exists $repo/syn/bcpr/$top.sdc]} {
-  read_sdc $repo/syn/bcpr/$top.sdc
+if {($apart || [llength $boxes] > 0) && [file exists $constraints/$top.sdc]} {
+  read_sdc $constraints/$top.sdc
 }
 
 # SETTINGS

@@ -24,6 +24,12 @@ $(addprefix elab-,$(BLOCKS)): elab-%:
 	  echo "elab $* $$build clean"; \
 	done
 
+# SYNTHESIS BLOCK
+# Synthesis reads the file list rtl/<block>/<block>.f and the constraints in
+# syn/<block>/. BLOCK=NAME picks the block, and the CPR slice is the default.
+SYNTH_BLOCK = $(if $(BLOCK),$(BLOCK),bcpr)
+synth_cpr_only = $(if $(filter-out bcpr,$(SYNTH_BLOCK)),$(error $@ runs on the CPR slice only; use make synth-unit BLOCK=$(SYNTH_BLOCK) UNIT=...))
+
 # FULL-SIZE SYNTHESIS
 # The LANES 4 build, every array over 4,096 bits on macros, unit by unit from
 # one script and one SDC. A unit that does not fit in memory is split along
@@ -41,6 +47,7 @@ synth_params = $(if $(filter undefined,$(origin SYNTH_PARAMS_$(1))),LANES=4,$(SY
 synth: synth-parts synth-link
 
 synth-parts:
+	$(synth_cpr_only)
 	@mkdir -p $(BUILD)/synth
 	@set -e; $(foreach part,$(SYNTH_PARTS), \
 	  echo "synthesis of $(part)"; \
@@ -54,6 +61,7 @@ synth-parts:
 # itself rather than through the kernel's out-of-memory killer.
 SYNTH_LINK_GB ?= 20
 synth-link:
+	$(synth_cpr_only)
 	@rm -rf $(BUILD)/synth/block
 	@mkdir -p $(BUILD)/synth/block
 	@echo "timing of the linked block, log in $(BUILD)/synth/block/timing.log"
@@ -70,9 +78,10 @@ synth-link:
 	@cat $(BUILD)/synth/summary.txt
 
 synth-top:
+	$(synth_cpr_only)
 	@rm -rf $(BUILD)/synth_top
 	@mkdir -p $(BUILD)/synth_top
-	$(SYNTH_TOOL) tools/synth.tcl $(CURDIR) $(ASAP7_DIR) $(BUILD)/synth_top bcpr_top 2 LANES=4 "" \
+	$(SYNTH_TOOL) tools/synth.tcl $(CURDIR) $(ASAP7_DIR) $(BUILD)/synth_top bcpr_top 2 LANES=4 "" 0 0 0 "" bcpr \
 	  > $(BUILD)/synth_top/synth.log 2>&1 || { tail -20 $(BUILD)/synth_top/synth.log; exit 1; }
 	@grep -q "^synthesis finished" $(BUILD)/synth_top/synth.log
 	@cat $(BUILD)/synth_top/summary.txt
@@ -81,7 +90,9 @@ synth-top:
 # Shared blocks take their own parameters in place of LANES, for example
 # make synth-unit UNIT=bcpr_skid UNIT_PARAMS="WIDTH=773". UNIT_LINKED=1
 # builds a unit as the LANES 4 block takes it, UNIT_APART=1 a submodule that
-# its unit leaves as a black box.
+# its unit leaves as a black box. UNIT_KEEP names submodules that stay modules
+# of their own, with the ports of their text. A unit of another block names
+# its block, for example make synth-unit BLOCK=bceq UNIT=bceq_mimo.
 UNIT ?= bcpr_theta
 UNIT_PARAMS ?= LANES=4
 UNIT_EFFORT ?= 2
@@ -89,13 +100,15 @@ UNIT_BOXES ?=
 UNIT_STAGES ?= 0
 UNIT_APART ?= 0
 UNIT_LINKED ?= 0
+UNIT_KEEP ?=
 UNIT_DIR ?= $(BUILD)/synth_unit/$(UNIT)
 synth-unit:
 	@rm -rf $(UNIT_DIR)
 	@mkdir -p $(UNIT_DIR)
 	/usr/bin/time -o $(UNIT_DIR)/resources.txt -f "run_time_s %e\npeak_memory_kb %M" \
 	  $(SYNTH_TOOL) tools/synth.tcl $(CURDIR) $(ASAP7_DIR) $(UNIT_DIR) $(UNIT) $(UNIT_EFFORT) \
-	  "$(UNIT_PARAMS)" "$(UNIT_BOXES)" "$(UNIT_STAGES)" "$(UNIT_APART)" "$(UNIT_LINKED)" > $(UNIT_DIR)/synth.log 2>&1 || { tail -20 $(UNIT_DIR)/synth.log; exit 1; }
+	  "$(UNIT_PARAMS)" "$(UNIT_BOXES)" "$(UNIT_STAGES)" "$(UNIT_APART)" "$(UNIT_LINKED)" "$(UNIT_KEEP)" \
+	  $(SYNTH_BLOCK) > $(UNIT_DIR)/synth.log 2>&1 || { tail -20 $(UNIT_DIR)/synth.log; exit 1; }
 	@grep -q "^synthesis finished" $(UNIT_DIR)/synth.log
 	@grep "^Endpoint .*, from " $(UNIT_DIR)/synth.log > $(UNIT_DIR)/endpoints.txt || true
 	@cat $(UNIT_DIR)/summary.txt
@@ -124,8 +137,16 @@ pnr: pnr-synth pnr-layout
 	  $(MAKE) -s pnr-eq PNR_UNIT=$(PNR_UNIT) || status=1; \
 	  exit $$status
 
+# A unit named by PNR_EQ_BY_HIERARCHY in pnr/config.mk keeps the submodules
+# that its PNR_HIER_MODULES_<unit> line names through synthesis and layout.
+# The router keeps their ports and puts no new port on them.
+PNR_EQ_BY_HIERARCHY ?= $(shell sed -n 's/^PNR_EQ_BY_HIERARCHY *= *//p' pnr/config.mk)
+PNR_HIER_MODULES ?= $(shell sed -n 's/^PNR_HIER_MODULES_$(PNR_UNIT) *= *//p' pnr/config.mk)
+PNR_HIER = $(filter $(PNR_UNIT),$(PNR_EQ_BY_HIERARCHY))
+
 pnr-synth:
-	@$(MAKE) -s synth-unit UNIT=$(PNR_UNIT) UNIT_PARAMS=LANES=1 UNIT_STAGES=1 UNIT_DIR=$(PNR_DIR)/synth > /dev/null \
+	@$(MAKE) -s synth-unit UNIT=$(PNR_UNIT) UNIT_PARAMS=LANES=1 UNIT_STAGES=1 UNIT_DIR=$(PNR_DIR)/synth \
+	  UNIT_KEEP="$(if $(PNR_HIER),$(PNR_HIER_MODULES))" > /dev/null \
 	  || { echo "synthesis of $(PNR_UNIT) FAILED, see $(PNR_DIR)/synth/synth.log"; exit 1; }
 
 pnr-layout:
@@ -136,7 +157,8 @@ pnr-layout:
 	  PNR_UNIT=$(PNR_UNIT) PNR_NETLIST=$(abspath $(PNR_DIR)/synth/$(PNR_UNIT).v) PNR_REPO=$(CURDIR) \
 	  OPENROAD_EXE=$$(command -v $(PNR_TOOL)) NUM_CORES=$(PNR_CORES) WORK_HOME=. \
 	  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr/align_ports.tcl \
-	  POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/pnr/post_route.tcl finish \
+	  POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/pnr/post_route.tcl \
+	  $(if $(PNR_HIER),PRE_FLOORPLAN_TCL=$(CURDIR)/tools/pnr/keep_modules.tcl) finish \
 	  > $(PNR_DIR)/flow/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow/flow.log; exit 1; }
 
 pnr-check:
@@ -150,7 +172,10 @@ pnr-check:
 # the RTL by eqcheck with the synthesis stages as hints. Both links must
 # pass. Naming a unit on the command line, for example
 # make pnr-eq PNR_UNIT=bcpr_regs PNR_EQ_VIA_SYNTH=bcpr_regs, runs the two
-# links on any unit.
+# links on any unit. A unit named by PNR_EQ_BY_HIERARCHY is proved module by
+# module (tools/pnr/equivalence_hier.py): each kept module against its RTL
+# with the kept modules below it as black boxes, and the unit's own top the
+# same way.
 EQ_BUDGET_S ?= 3600
 PNR_EQ_VIA_SYNTH ?= $(shell sed -n 's/^PNR_EQ_VIA_SYNTH *= *//p' pnr/config.mk)
 PNR_FINAL = $(PNR_DIR)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v
@@ -164,6 +189,9 @@ ifneq ($(filter $(PNR_UNIT),$(PNR_EQ_VIA_SYNTH)),)
 	  EQ_BUDGET_S=$$left tools/pnr/equivalence.sh $(CURDIR) $(ASAP7_DIR) $(PNR_UNIT) $(PNR_DIR)/synth \
 	    $(PNR_DIR)/synth/$(PNR_UNIT).v $(PNR_DIR)/equivalence || exit 1; \
 	  echo "equivalence of $(PNR_UNIT): routed netlist equal to the RTL through the synthesized netlist ($$(( $$(date +%s) - start )) s)"
+else ifneq ($(PNR_HIER),)
+	@EQ_BUDGET_S=$(EQ_BUDGET_S) $(PYTHON) tools/pnr/equivalence_hier.py $(CURDIR) $(ASAP7_DIR) $(PNR_UNIT) \
+	  $(PNR_DIR)/synth $(PNR_FINAL) $(PNR_DIR)/equivalence --modules "$(PNR_HIER_MODULES)" --hints
 else
 	@EQ_BUDGET_S=$(EQ_BUDGET_S) tools/pnr/equivalence.sh $(CURDIR) $(ASAP7_DIR) $(PNR_UNIT) $(PNR_DIR)/synth \
 	  $(PNR_FINAL) $(PNR_DIR)/equivalence

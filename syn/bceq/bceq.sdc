@@ -1,0 +1,29 @@
+# One clock, 444.4 MHz; the PDK's Liberty files time in picoseconds
+set clock_period 2250
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# Port delays are timed against a virtual clock of the same period. The
+# router gives it the arrival of the block's own tree, because the DSP that
+# drives and reads the ports sits on a similar tree, and against the ideal
+# edge every input would miss hold by the insertion delay.
+create_clock -name clk_io -period $clock_period
+set_clock_uncertainty 50 [get_clocks {clk clk_io}]
+
+# PORT BUDGETS
+# The neighbours take 40 percent of the cycle on each side, and every port
+# keeps at least 20 ps of hold margin.
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set_input_delay -clock clk_io -max [expr 0.4 * $clock_period] $data_inputs
+set_input_delay -clock clk_io -min 20 $data_inputs
+set_output_delay -clock clk_io -max [expr 0.4 * $clock_period] [all_outputs]
+set_output_delay -clock clk_io -min 20 [all_outputs]
+
+# RESET
+# The synchronous reset reaches every control register and has no tree
+# before placement, so the neighbours may only take 20 percent of the cycle.
+set_input_delay -clock clk_io -max [expr 0.2 * $clock_period] [get_ports rst_n]
+set_input_delay -clock clk_io -min 20 [get_ports rst_n]
+
+# PORT LOADS
+set_load 2.0 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

@@ -45,12 +45,19 @@ PNR_KEEP_LOGIC = bcpr_theta bcpr_int_fft
 export SKIP_PIN_SWAP = $(if $(filter $(PNR_UNIT),$(PNR_KEEP_LOGIC)),1,0)
 
 # EQUIVALENCE
-# These units are proved in two links. The routed netlist is proved equal
-# to the synthesized one by yosys and ABC (pnr/equivalence.sh), and the
-# synthesized netlist equal to the RTL by the checker of the other units,
-# which gave no answer on the routed netlist within an hour. The Makefile
-# reads this one line as it stands, so it must stay on one line.
-PNR_EQ_VIA_SYNTH = bcpr_theta
+# The units of PNR_EQ_VIA_SYNTH are proved in two links. The routed netlist
+# is proved equal to the synthesized one by yosys and ABC
+# (pnr/equivalence.sh), and the synthesized netlist equal to the RTL.
+# The units of PNR_EQ_BY_HIERARCHY keep the submodules that their
+# PNR_HIER_MODULES line names as modules of their own through synthesis and
+# layout, and are proved module by module, each against its RTL with the
+# kept modules below it as black boxes. The flat check of the routed
+# bcpr_theta against its RTL gave no answer within 45 minutes. The Makefile
+# reads these lines as they stand, so each must stay on one line.
+PNR_EQ_VIA_SYNTH =
+PNR_EQ_BY_HIERARCHY = bcpr_theta
+PNR_HIER_MODULES_bcpr_theta = bcpr_fft_inv bcpr_fft_inv_twiddle bcpr_fft_dit_rotate bcpr_fft_dit_stage bcpr_theta_ctrl bcpr_theta_fifo bcpr_theta_sincos bcpr_theta_rot
+export OPENROAD_HIERARCHICAL = $(if $(filter $(PNR_UNIT),$(PNR_EQ_BY_HIERARCHY)),1,0)
 
 # HOOKS
 export POST_CTS_TCL = $(PNR_REPO)/pnr/post_cts.tcl

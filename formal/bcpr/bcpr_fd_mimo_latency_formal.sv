@@ -338,7 +338,7 @@ module bcpr_fd_mimo_latency_formal #(
   wire fetch_odd = dut.u_pair.u_queue.fetch_odd_reg;
   wire write_odd = dut.u_pair.u_queue.write_odd_reg;
   wire [6:0] unfetched = dut.u_pair.u_queue.unfetched_reg;
-  wire [6:0] queue_count = dut.u_pair.u_queue.count_reg;
+  wire [6:0] queue_count = unfetched + 7'(arrive_count) + 7'(head_count);  // entries held
   wire [5:0] fetch_row = dut.u_pair.u_queue.fetch_row_reg;
   wire [5:0] write_row = dut.u_pair.u_queue.write_row_reg;
   wire [2:0] head_rd = dut.u_pair.u_queue.head_rd_reg;

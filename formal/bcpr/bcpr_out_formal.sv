@@ -82,6 +82,20 @@ module bcpr_out_formal #(
       .seg_done_bank(seg_done_bank)
   );
 
+  // FIFO OCCUPANCY
+  // The FIFO keeps no count of its own, so the harness follows push and pop.
+  logic [12:0] fifo_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_count_reg <= 13'd0;
+    end else begin
+      fifo_count_reg <= fifo_count_reg + 13'(dut.push_reg) - 13'(dut.u_fifo.head_pop);
+    end
+  end
+
+  wire fifo_full = fifo_count_reg == 13'(DEPTH_BEATS);
+
   // The window settings of bcpr_out carry no reset and are loaded by the
   // first beat after reset
   logic started_reg;
@@ -199,16 +213,16 @@ module bcpr_out_formal #(
 `ifdef CHECK_CREDIT
       // Credits stay within the FIFO and the FIFO never overflows
       a_credit_bound : assert (out_credit <= DEPTH_BEATS);
-      a_fifo_room : assert (!(dut.push_reg && dut.fifo_full));
+      a_fifo_room : assert (!(dut.push_reg && fifo_full));
 
       // Every reserved beat is owed, in the pipeline, or in the FIFO
       a_credit_sum :
       assert (13'(out_credit) + owed_beats + 13'(dut.in_valid_reg) + 13'(dut.push_reg) +
-              13'(dut.u_fifo.count_reg) == 13'(DEPTH_BEATS));
+              fifo_count_reg == 13'(DEPTH_BEATS));
       a_fifo_split :
-      assert (13'(dut.u_fifo.count_reg) == 13'(dut.u_fifo.unfetched_reg) +
+      assert (fifo_count_reg == 13'(dut.u_fifo.unfetched_reg) +
               13'(dut.u_fifo.arrive_count_reg) + 13'(dut.u_fifo.head_count_reg));
-      a_fifo_bound : assert (dut.u_fifo.count_reg <= DEPTH_BEATS);
+      a_fifo_bound : assert (fifo_count_reg <= 13'(DEPTH_BEATS));
       a_unrotated : assert (!started_reg || !dut.rotated_reg);
       a_not_started : assert (started_reg || !dut.in_valid_reg);
       a_windows : assert (windows_reg <= 2'd2);
@@ -229,7 +243,7 @@ module bcpr_out_formal #(
   always @(posedge clk) begin
     if (past_valid_reg && rst_n) begin
       c_watch_out : cover (out_beat && watched_out && m_axis_tlast && watch_index > 4);
-      c_full : cover (dut.fifo_full && out_credit == 12'd0);
+      c_full : cover (fifo_full && out_credit == 12'd0);
     end
   end
 

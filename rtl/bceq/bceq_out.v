@@ -32,7 +32,6 @@ module bceq_out #(
   localparam integer ENTRY_W = BEAT_W + 1;  // data, window last
   localparam integer ENTRY_LAST = ENTRY_W - 1;
   localparam integer FIFO_DEPTH = `BCEQ_OUT_SYMBOLS / LANES;
-  localparam integer COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam [CREDIT_W-1:0] CREDIT_RESET = FIFO_DEPTH[CREDIT_W-1:0];
 
   // FIFO WRITE REGISTER
@@ -58,11 +57,6 @@ module bceq_out #(
   wire [ENTRY_W-1:0] fifo_data;
   wire               skid_ready;
   wire               pop = fifo_valid && skid_ready;
-  // Count and full are read only by the checker, the credits bound the FIFO.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [COUNT_W-1:0] fifo_count;
-  wire               fifo_full;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   bcpr_fifo_pr #(
       .WIDTH(ENTRY_W),
@@ -74,9 +68,7 @@ module bceq_out #(
       .push_data(push_entry_reg),
       .pop      (pop),
       .out_valid(fifo_valid),
-      .out_data (fifo_data),
-      .count    (fifo_count),
-      .full     (fifo_full)
+      .out_data (fifo_data)
   );
 
   // OUTPUT REGISTER

@@ -35,7 +35,6 @@ module bcpr_fd_pair #(
   localparam integer HOLD_ADDR_W = KEY_W - 2;
   localparam integer HOLD_DEPTH = 1 << HOLD_ADDR_W;
   localparam integer QUEUE_DEPTH = (LANES == 4) ? 72 : 264;
-  localparam integer QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam [KEY_W-1:0] HALF_KEY = {1'b1, {(KEY_W - 1) {1'b0}}};
   localparam integer INDEX_W = 11;  // linear phase table index, modulo 2,048
   localparam integer WRAP_W = INDEX_W - KEY_W;
@@ -351,14 +350,9 @@ module bcpr_fd_pair #(
   end
 
   // PAIR QUEUE
-  wire                     queue_valid;
-  wire [       ITEM_W-1:0] queue_item;
-  // Occupancy is read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [QUEUE_COUNT_W-1:0] queue_count;
-  wire                     queue_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                     queue_pop;
+  wire              queue_valid;
+  wire [ITEM_W-1:0] queue_item;
+  wire              queue_pop;
 
   bcpr_fifo_pr #(
       .WIDTH(ITEM_W),
@@ -370,9 +364,7 @@ module bcpr_fd_pair #(
       .push_data(push_item_reg),
       .pop      (queue_pop),
       .out_valid(queue_valid),
-      .out_data (queue_item),
-      .count    (queue_count),
-      .full     (queue_full)
+      .out_data (queue_item)
   );
 
   // DISPATCH

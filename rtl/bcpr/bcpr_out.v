@@ -38,7 +38,6 @@ module bcpr_out #(
   localparam integer ENTRY_W = BEAT_W + LANES + 1;  // data, pilot flags, last
   localparam integer ENTRY_LAST = ENTRY_W - 1;
   localparam integer FIFO_DEPTH = `BCPR_MAX_WINDOW / LANES;
-  localparam integer COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam integer CREDIT_W = 12;
   localparam [CREDIT_W-1:0] CREDIT_RESET = FIFO_DEPTH[CREDIT_W-1:0];
   localparam integer POS_W = 11;
@@ -166,13 +165,8 @@ module bcpr_out #(
   // OUTPUT FIFO
   wire               fifo_valid;
   wire [ENTRY_W-1:0] fifo_data;
-  wire [COUNT_W-1:0] fifo_count;
-  wire               fifo_full;
   wire               skid_ready;
   wire               pop = fifo_valid && skid_ready;
-
-  // Occupancy is tracked by the credit counter, which also covers
-  // reservations, so the FIFO's count and full flag are left to its checker.
 
   bcpr_fifo_pr #(
       .WIDTH(ENTRY_W),
@@ -184,9 +178,7 @@ module bcpr_out #(
       .push_data(push_entry_reg),
       .pop      (pop),
       .out_valid(fifo_valid),
-      .out_data (fifo_data),
-      .count    (fifo_count),
-      .full     (fifo_full)
+      .out_data (fifo_data)
   );
 
   // CREDITS

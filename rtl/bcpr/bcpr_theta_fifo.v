@@ -57,11 +57,10 @@ module bcpr_theta_fifo #(
   end
 
   // STORAGE
-  // read by the bound checker only, room is reserved before each transform
+  // Room is reserved before each transform, so the head's valid flag is read
+  // by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                       out_valid;
-  wire [$clog2(DEPTH+1)-1:0] count;
-  wire                       full;
+  wire out_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bcpr_fifo_pr #(
@@ -74,9 +73,7 @@ module bcpr_theta_fifo #(
       .push_data(theta_reg),
       .pop      (pop),
       .out_valid(out_valid),
-      .out_data (out_data),
-      .count    (count),
-      .full     (full)
+      .out_data (out_data)
   );
 
 endmodule

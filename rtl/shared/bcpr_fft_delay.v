@@ -26,15 +26,9 @@ module bcpr_fft_delay #(
       // The push is registered here, which keeps the caller's adder out of
       // the macro input path. The one-cycle delay is harmless because an
       // entry is never read sooner than a half-span after it is written.
-      localparam integer COUNT_W = $clog2(DEPTH + 1);
 
-      reg                push_reg;
-      reg  [  WIDTH-1:0] push_data_reg;
-      // occupancy is bounded by the stage sequence and checked by assertion
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [COUNT_W-1:0] fifo_count;
-      wire               fifo_full;
-      /* verilator lint_on UNUSEDSIGNAL */
+      reg             push_reg;
+      reg [WIDTH-1:0] push_data_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -58,9 +52,7 @@ module bcpr_fft_delay #(
           .push_data(push_data_reg),
           .pop      (pop),
           .out_valid(head_valid),
-          .out_data (head),
-          .count    (fifo_count),
-          .full     (fifo_full)
+          .out_data (head)
       );
     end else if (DEPTH == 1) begin : g_single
       // ONE ENTRY

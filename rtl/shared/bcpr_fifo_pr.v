@@ -13,10 +13,7 @@ module bcpr_fifo_pr #(
 
     input  wire             pop,
     output wire             out_valid,
-    output wire [WIDTH-1:0] out_data,
-
-    output wire [$clog2(DEPTH+1)-1:0] count,
-    output wire                       full
+    output wire [WIDTH-1:0] out_data
 );
 
   localparam integer COUNT_W = $clog2(DEPTH + 1);
@@ -32,7 +29,6 @@ module bcpr_fifo_pr #(
   localparam [ROW_ADDR_W-1:0] LAST_ROW = LAST_ROW_INT[ROW_ADDR_W-1:0];
   localparam [HEAD_IDX_W-1:0] LAST_SLOT = LAST_SLOT_INT[HEAD_IDX_W-1:0];
   localparam [HEAD_CNT_W+1:0] HEAD_LIMIT = HEAD_SLOTS[HEAD_CNT_W+1:0];
-  localparam [COUNT_W-1:0] FULL_COUNT = DEPTH[COUNT_W-1:0];
 
   // WRITE SIDE
   // Even entries wait in the half register, and the odd push writes the row.
@@ -163,17 +159,6 @@ module bcpr_fifo_pr #(
     end
   end
 
-  // OCCUPANCY
-  reg [COUNT_W-1:0] count_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      count_reg <= {COUNT_W{1'b0}};
-    end else begin
-      count_reg <= count_reg + push - head_pop;
-    end
-  end
-
   reg     [WIDTH-1:0] head_pick;
   integer             pick;
 
@@ -188,7 +173,5 @@ module bcpr_fifo_pr #(
 
   assign out_valid = (head_count_reg != 0);
   assign out_data  = head_pick;
-  assign count     = count_reg;
-  assign full      = (count_reg == FULL_COUNT);
 
 endmodule

@@ -6,7 +6,6 @@ module bceq_out_checker #(
     parameter integer LANES = 4,
     parameter integer CREDIT_W = 11,
     parameter integer BEAT_W = 160,
-    parameter integer COUNT_W = 11,
     parameter integer FIFO_DEPTH = 1024
 ) (
     input logic                   clk,
@@ -21,8 +20,7 @@ module bceq_out_checker #(
     input logic                   m_axis_tlast,
     // internal state
     input logic                   push_reg,
-    input logic [    COUNT_W-1:0] fifo_count,
-    input logic                   fifo_full,
+    input logic                   fifo_pop,
     input logic                   skid_valid
 );
 
@@ -37,6 +35,15 @@ module bceq_out_checker #(
   default disable iff (!rst_n || reset_cycle_reg);
 
   wire leave = m_axis_tvalid && m_axis_tready;
+
+  // FIFO OCCUPANCY
+  // The FIFO keeps no count of its own, so the checker follows push and pop.
+  int  fifo_count;
+
+  always @(posedge clk) begin
+    if (!rst_n) fifo_count <= 0;
+    else fifo_count <= fifo_count + int'(push_reg) - int'(fifo_pop);
+  end
 
   // RESET
   a_tvalid_reset :
@@ -81,7 +88,7 @@ module bceq_out_checker #(
   assert property (outstanding >= 0)
   else $error("beat written to the FIFO without a reservation");
   a_conservation :
-  assert property (int'(credit_avail) + outstanding + int'(fifo_count) + held == FIFO_DEPTH)
+  assert property (int'(credit_avail) + outstanding + fifo_count + held == FIFO_DEPTH)
   else
     $error(
         "credits %0d, reserved %0d, FIFO %0d and output %0d do not add up",
@@ -91,10 +98,10 @@ module bceq_out_checker #(
         held
     );
   a_no_overflow :
-  assert property (push_reg |-> !fifo_full)
+  assert property (push_reg |-> fifo_count < FIFO_DEPTH)
   else $error("push into a full output FIFO");
   a_fifo_room :
-  assert property (int'(fifo_count) + held <= FIFO_DEPTH)
+  assert property (fifo_count + held <= FIFO_DEPTH)
   else $error("output FIFO and registers above the FIFO depth");
 
 endmodule
@@ -103,7 +110,6 @@ bind bceq_out bceq_out_checker #(
     .LANES     (LANES),
     .CREDIT_W  (CREDIT_W),
     .BEAT_W    (BEAT_W),
-    .COUNT_W   (COUNT_W),
     .FIFO_DEPTH(FIFO_DEPTH)
 ) u_out_checker (
     .clk          (clk),
@@ -117,8 +123,7 @@ bind bceq_out bceq_out_checker #(
     .m_axis_tdata (m_axis_tdata),
     .m_axis_tlast (m_axis_tlast),
     .push_reg     (push_reg),
-    .fifo_count   (u_fifo.count_reg),
-    .fifo_full    (u_fifo.count_reg == COUNT_W'(FIFO_DEPTH)),
+    .fifo_pop     (pop),
     .skid_valid   (u_skid.skid_valid_reg)
 );
 

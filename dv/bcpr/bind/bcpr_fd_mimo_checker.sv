@@ -112,15 +112,14 @@ module bcpr_fd_pair_checker #(
     parameter integer QUEUE_DEPTH = 72,
     parameter integer HOLD_DEPTH = 128
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             hold_valid,
-    input logic                             hold_self,
-    input logic                             hold_first,
-    input logic [   $clog2(HOLD_DEPTH)-1:0] hold_addr,
-    input logic                             push,
-    input logic                             queue_full,
-    input logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          hold_valid,
+    input logic                          hold_self,
+    input logic                          hold_first,
+    input logic [$clog2(HOLD_DEPTH)-1:0] hold_addr,
+    input logic                          push,
+    input logic                          queue_pop
 );
 
   // last reset cycle
@@ -133,13 +132,20 @@ module bcpr_fd_pair_checker #(
   default disable iff (!rst_n || reset_cycle_reg);
 
   // QUEUE
+  int queue_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) queue_count <= 0;
+    else queue_count <= queue_count + int'(push) - int'(queue_pop);
+  end
+
   a_queue_room :
-  assert property (push |-> !queue_full)
+  assert property (push |-> queue_count < QUEUE_DEPTH)
   else $error("pair queue overflow");
 
   int peak = 0;  // kept across resets
   always_ff @(posedge clk) begin
-    if (rst_n && int'(queue_count) > peak) peak <= int'(queue_count);
+    if (rst_n && queue_count > peak) peak <= queue_count;
   end
 
   final $display("%m: pair queue peak %0d of %0d", peak, QUEUE_DEPTH);
@@ -341,15 +347,14 @@ bind bcpr_fd_pair bcpr_fd_pair_checker #(
     .QUEUE_DEPTH(QUEUE_DEPTH),
     .HOLD_DEPTH (HOLD_DEPTH)
 ) u_fd_pair_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .hold_valid (hold_valid_reg),
-    .hold_self  (hold_self_reg),
-    .hold_first (hold_first_reg),
-    .hold_addr  (hold_addr_reg),
-    .push       (push_reg),
-    .queue_full (queue_full),
-    .queue_count(queue_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .hold_valid(hold_valid_reg),
+    .hold_self (hold_self_reg),
+    .hold_first(hold_first_reg),
+    .hold_addr (hold_addr_reg),
+    .push      (push_reg),
+    .queue_pop (queue_pop)
 );
 
 bind bcpr_fd_ctable bcpr_fd_ctable_checker #(

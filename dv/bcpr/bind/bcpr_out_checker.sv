@@ -16,7 +16,6 @@ module bcpr_out_checker #(
     input logic [       11:0] out_credit,
     input logic               push_reg,
     input logic [ENTRY_W-1:0] push_entry_reg,
-    input logic               fifo_full,
     input logic               seg_done,
     input logic               m_axis_tvalid,
     input logic               m_axis_tready,
@@ -76,9 +75,6 @@ module bcpr_out_checker #(
   a_push_reserved :
   assert property (push_reg |-> outstanding_reg != 0 || s2_start)
   else $error("beat written without a reservation");
-  a_push_not_full :
-  assert property (push_reg |-> !fifo_full)
-  else $error("push into a full output FIFO");
   a_seg_done_last :
   assert property (seg_done |-> push_reg && push_entry_reg[ENTRY_W-1])
   else $error("seg_done without the window's last beat");
@@ -101,7 +97,6 @@ bind bcpr_out bcpr_out_checker #(
     .out_credit    (out_credit),
     .push_reg      (push_reg),
     .push_entry_reg(push_entry_reg),
-    .fifo_full     (fifo_full),
     .seg_done      (seg_done),
     .m_axis_tvalid (m_axis_tvalid),
     .m_axis_tready (m_axis_tready),

@@ -18,7 +18,6 @@ module bcpr_theta_checker #(
     input logic                                     theta_push,
     input logic                                     theta_pop,
     input logic                                     theta_valid,
-    input logic                                     theta_full,
     input logic [                              3:0] write_ptr,
     input logic [                              3:0] ifft_ptr,
     input logic [                              3:0] out_ptr,
@@ -88,8 +87,15 @@ module bcpr_theta_checker #(
 
   // THETA FIFO
   // The pop never overtakes the push, so the head is always valid at a pop.
+  int theta_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) theta_count <= 0;
+    else theta_count <= theta_count + int'(theta_push) - int'(theta_pop && theta_valid);
+  end
+
   a_theta_push_room :
-  assert property (theta_push |-> !theta_full)
+  assert property (theta_push |-> theta_count < THETA_DEPTH)
   else $error("theta push while full");
   a_theta_pop_valid :
   assert property (theta_pop |-> theta_valid)
@@ -190,7 +196,6 @@ bind bcpr_theta bcpr_theta_checker #(
     .theta_push    (u_theta_fifo.push_reg),
     .theta_pop     (theta_pop),
     .theta_valid   (u_theta_fifo.out_valid),
-    .theta_full    (u_theta_fifo.full),
     .write_ptr     (u_ctrl.write_ptr_reg),
     .ifft_ptr      (u_ctrl.ifft_ptr_reg),
     .out_ptr       (u_ctrl.out_ptr_reg),

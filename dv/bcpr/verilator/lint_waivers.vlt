@@ -11,11 +11,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bcpr/bcpr_out.v" -match "*'z_desc'*"
 // only the lane bits of START select the realignment, and none at LANES 1
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bcpr/bcpr_out.v" -match "*'desc_start'*"
 
-// the credit counter bounds the output FIFO, so its count feeds the FIFO checker only
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bcpr/bcpr_out.v" -match "*'fifo_count'*"
-
-// the credit counter bounds the output FIFO, so its full flag feeds the FIFO checker only
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bcpr/bcpr_out.v" -match "*'fifo_full'*"
-
 // the descriptor travels whole with the intensities; the capture reads ABORTED only
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bcpr/bcpr_capture.v" -match "*'int_desc'*"

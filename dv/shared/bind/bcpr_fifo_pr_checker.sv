@@ -3,15 +3,13 @@ module bcpr_fifo_pr_checker #(
     parameter integer WIDTH = 32,
     parameter integer DEPTH = 64
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       push,
-    input logic [          WIDTH-1:0] push_data,
-    input logic                       pop,
-    input logic                       out_valid,
-    input logic [          WIDTH-1:0] out_data,
-    input logic [$clog2(DEPTH+1)-1:0] count,
-    input logic                       full
+    input logic             clk,
+    input logic             rst_n,
+    input logic             push,
+    input logic [WIDTH-1:0] push_data,
+    input logic             pop,
+    input logic             out_valid,
+    input logic [WIDTH-1:0] out_data
 );
 
   // A reset cycle is one that samples rst_n low. The disable condition reads
@@ -24,22 +22,23 @@ module bcpr_fifo_pr_checker #(
   endclocking
   default disable iff (!rst_n || reset_cycle_reg);
 
+  // OCCUPANCY
+  // The FIFO keeps no count of its own, so the checker follows push and pop.
+  int count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) count <= 0;
+    else count <= count + int'(push) - int'(pop && out_valid);
+  end
+
   // CALLER RULES
   a_push_not_full :
-  assert property (push |-> !full)
+  assert property (push |-> count < DEPTH)
   else $error("push while full");
   a_pop_valid :
   assert property (pop |-> out_valid)
   else $error("pop while the head is empty");
 
-  // OCCUPANCY
-  a_count_bound :
-  assert property (count <= DEPTH);
-  a_full_count :
-  assert property (full == (count == DEPTH));
-  a_count_step :
-  assert property ($past(rst_n) |-> count == $past(count) + $past(push) - $past(pop))
-  else $error("count does not follow push and pop");
   a_empty_head :
   assert property (count == 0 |-> !out_valid);
 
@@ -66,7 +65,5 @@ bind bcpr_fifo_pr bcpr_fifo_pr_checker #(
     .push_data(push_data),
     .pop      (pop),
     .out_valid(out_valid),
-    .out_data (out_data),
-    .count    (count),
-    .full     (full)
+    .out_data (out_data)
 );

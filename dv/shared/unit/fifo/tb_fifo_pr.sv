@@ -11,7 +11,6 @@ module tb_fifo_pr;
 
   localparam integer WIDTH = `TB_WIDTH;
   localparam integer DEPTH = `TB_DEPTH;
-  localparam integer COUNT_W = $clog2(DEPTH + 1);
 
   logic               clk = 1'b0;
   logic               rst_n = 1'b0;
@@ -20,8 +19,6 @@ module tb_fifo_pr;
   logic               pop = 1'b0;
   logic               out_valid;
   logic [  WIDTH-1:0] out_data;
-  logic [COUNT_W-1:0] count;
-  logic               full;
 
   always #5 clk = ~clk;
 
@@ -35,9 +32,7 @@ module tb_fifo_pr;
       .push_data(push_data),
       .pop      (pop),
       .out_valid(out_valid),
-      .out_data (out_data),
-      .count    (count),
-      .full     (full)
+      .out_data (out_data)
   );
 
   // SCOREBOARD
@@ -78,15 +73,7 @@ module tb_fifo_pr;
 
   always @(negedge clk) begin
     if (rst_n) begin
-      if (count != model.size()) begin
-        $error("cycle %0d: count %0d, model %0d", cycle, count, model.size());
-        errors++;
-      end
-      if (full != (model.size() == DEPTH)) begin
-        $error("cycle %0d: full %0d with %0d entries", cycle, full, model.size());
-        errors++;
-      end
-      push <= !full && ($urandom_range(99) < push_pct);
+      push <= (model.size() != DEPTH) && ($urandom_range(99) < push_pct);
       push_data <= $urandom();
       pop <= out_valid && ($urandom_range(99) < pop_pct) && (!keep_level || model.size() >= level);
     end else begin
@@ -125,7 +112,7 @@ module tb_fifo_pr;
     push_pct = 0;
     pop_pct  = 100;
     repeat (trials) begin
-      while (model.size() != 0 || count != 0) @(posedge clk);
+      while (model.size() != 0 || model.size() != 0) @(posedge clk);
       repeat ($urandom_range(3)) @(posedge clk);
       push_pct = 100;
       @(posedge clk);
@@ -164,13 +151,13 @@ module tb_fifo_pr;
 
     // fill to full, hold, then drain
     run_phase(DEPTH * 4, 100, 0);
-    if (!full) begin
+    if (model.size() != DEPTH) begin
       $error("not full after filling");
       errors++;
     end
     run_phase(50, 100, 0);
     run_phase(DEPTH * 4, 0, 100);
-    if (count != 0 || out_valid) begin
+    if (model.size() != 0 || out_valid) begin
       $error("not empty after draining");
       errors++;
     end
@@ -211,7 +198,7 @@ module tb_fifo_pr;
     repeat (2) @(negedge clk);
     rst_n <= 1'b1;
     #1;
-    if (count != 0 || out_valid) begin
+    if (model.size() != 0 || out_valid) begin
       $error("not empty after reset");
       errors++;
     end

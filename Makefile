@@ -45,8 +45,6 @@ mutants: $(addprefix mutants-,$(CHECK_BLOCKS))
 
 lint: $(addprefix lint-,$(CHECK_BLOCKS))
 
-# Line and branch coverage is measured on the CPR slice only so far; the
-# equalizer block's testbench runs under Verilator but its coverage run is not
-# built yet, as the README's known issues say.
-COVERAGE_BLOCKS := bcpr
+# Line and branch coverage under Verilator, for both blocks
+COVERAGE_BLOCKS := bcpr bceq
 coverage: $(addprefix coverage-,$(filter $(COVERAGE_BLOCKS),$(TEST_BLOCKS)))

@@ -443,6 +443,74 @@ are findings of the algorithm, shown by the model as well as the design:
 convergence_random (no separation from a random polarization state),
 tracking_12 and snr_12 (the loop loses lock at 12 dB).
 
+Coverage
+--------
+
+``make coverage BLOCK=bceq`` measures line and branch coverage of
+``rtl/bceq`` and of the ``rtl/shared`` modules that the slice instantiates,
+under Verilator, and reads the cover points above from the same run. The
+whole top-level list runs on ``bceq_top``, the LANES 1 tests at LANES 1 and
+the LANES 4 tests at LANES 4, each part on its own build. The DSP chain unit
+testbench at LANES 1 and 4 and the equalizer unit testbench run under
+Verilator as well. The DSP chain runs on the flop build only, because the
+macro build would add about five minutes and differs only in the RAM models.
+The register and framing unit testbenches fail under Verilator 5.052, so they
+run in the simulator only. The whole run took 308 s on four cores.
+
+A line counts as covered when any instance of either build reached it. The
+branches are both arms of every ``if`` and every ``case`` item. The run fails
+under 90 percent of lines or of branches, when a cover point of the table
+above is missed, and when a test fails that is not a known issue. The data of
+a failing test, a known issue included, is not merged. The cover properties
+of the checker and the testbench are read from the coverage data. The EVENTS
+bits are taken from the testbench's own counts instead, because Verilator
+gives the cover property in its generate loop a single point for all eight
+bits. The datapath points are summed as the runner sums them. The unreached
+lines and branches are written to ``build/bceq_coverage/missed.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Reached
+     - Target
+   * - lines
+     - 1,060 of 1,104 (96.0 %)
+     - 90 %
+   * - branches
+     - 508 of 525 (96.8 %)
+     - 90 %
+   * - cover points
+     - 40 of 40
+     - all
+
+Verilator counts the lines of constant functions, which run only at
+elaboration. These are the macro selection of ``bcpr_ram_sp.v`` and the level
+count of ``bceq_mimo_csa.v``. They account for all 44 unreached lines and
+for 14 of the 17 unreached branches. The other three branches are not reached
+by any test:
+
+- the clamp of the error power to its register width
+  (``bceq_adapt_power.v``, ``g_clamp``),
+- the clamp of the span's first beat to beat 0 in ``bceq_ifft.v``, which only
+  an impossible window start can take,
+- the saturation of an out-of-range result in ``bcpr_fft_round.v``.
+
+The IFFT output saturation in ``bceq_ifft.v`` is reached only by the DSP
+chain unit testbench.
+
+This file is excluded, in ``dv/bceq/verilator/coverage.vlt`` with its reason:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Reason
+   * - ``bcpr_twiddle_rom.v``
+     - generated constant table, one ``case`` item per entry. Which entries
+       a test reads depends on the FFT size and the data, and
+       ``tb_twiddle_rom`` checks all 2,048 entries.
+
 Formal proofs
 -------------
 

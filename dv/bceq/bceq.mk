@@ -1,5 +1,5 @@
 # Equalizer slice
-.PHONY: test-units-bceq test-top-bceq lint-bceq mutants-bceq
+.PHONY: test-units-bceq test-top-bceq lint-bceq mutants-bceq coverage-bceq
 
 # TESTS
 # The model self-checks and the unit testbenches of the slice, then the
@@ -30,3 +30,11 @@ lint-bceq:
 # its test.
 mutants-bceq:
 	$(PYTHON) dv/shared/mutants/run.py --block bceq --build $(BUILD)/mutants_bceq
+
+# LINE AND BRANCH COVERAGE WITH VERILATOR
+# The top-level list at LANES 1 and 4 and the DSP and equalizer unit
+# testbenches. It fails under 90 percent of lines or branches, on a missed
+# cover point of the test plan or on a failing test that is not a known issue.
+# TEST=NAME runs one top-level test and only prints.
+coverage-bceq:
+	BUILD=$(BUILD) bash dv/bceq/verilator/coverage.sh $(TEST)

@@ -19,6 +19,6 @@ exec nice -n 5 verilator --binary --timing --assert --coverage-line --coverage-u
   -j "$jobs" -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
   --output-split 5000 --output-split-cfuncs 500 \
   -Wno-fatal -Wno-lint -Wno-style \
-  -f dv/bceq/verilator/verilator.f \
+  -f dv/bceq/verilator/verilator.f dv/bceq/verilator/coverage.vlt \
   --top-module tb_top "-DTB_LANES=$lanes" -Mdir "$directory" -o tb_top \
   -f rtl/bceq/bceq.f -f dv/bceq/tb/tb.f

@@ -57,8 +57,9 @@ if [ ${#selection[@]} -eq 0 ]; then
   tree=$build/units/tree
   mkdir -p "$tree"
   cp -r rtl dv model tools "$tree/"
-  printf '#!/usr/bin/env bash\nexec "%s/dv/bcpr/verilator/vsim" "$@"\n' "$tree" >"$tree/tools/sim"
+  printf '#!/usr/bin/env bash\nexec "%s/dv/shared/verilator/vsim" "$@"\n' "$tree" >"$tree/tools/sim"
   export VSIM_BUILD=$build/units/verilator VSIM_COVERAGE=$build/units/data
+  export VSIM_CONFIG=$tree/dv/bcpr/verilator/coverage.vlt
   read -r -a units <<<"${COVERAGE_UNITS-theta fft_lanes4}"
   if [ ${#units[@]} -gt 0 ]; then
     # The units run side by side, each with its log in $tree/build/units

@@ -7,34 +7,12 @@ from the coverage data by their labels and must each be hit at least once.
 """
 
 import argparse
-import collections
+import os
 import re
 import sys
 
-FIELD = re.compile("\x01([^\x02]+)\x02([^\x01]*)")
-RECORD = re.compile(r"^C '(.*)' (\d+)$")
-
-
-def read_points(path):
-    points = []
-    with open(path, encoding="latin-1") as handle:
-        for line in handle:
-            match = RECORD.match(line.rstrip("\n"))
-            if not match:
-                continue
-            fields = dict(FIELD.findall(match.group(1)))
-            fields["count"] = int(match.group(2))
-            points.append(fields)
-    return points
-
-
-def source_lines(point):
-    spans = point.get("S") or point.get("l", "0")
-    lines = []
-    for span in spans.split(","):
-        first, _, last = span.partition("-")
-        lines += range(int(first), int(last or first) + 1)
-    return lines
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "shared", "verilator"))
+import coverage_data  # noqa: E402
 
 
 def cover_points_of_plan(path):
@@ -63,56 +41,9 @@ def main():
                         help="tests and cover points left out of the coverage run, with reasons")
     args = parser.parse_args()
 
-    points = read_points(args.data)
-    lines = collections.defaultdict(int)
-    branches = collections.defaultdict(int)
-    users = collections.defaultdict(int)
-    elsewhere = set()
-    for point in points:
-        kind = point.get("t")
-        if kind == "user":
-            users[point.get("o", "")] += point["count"]
-            continue
-        name = point.get("f", "")
-        if not name.startswith(args.rtl):
-            # RTL named by another path would drop out of the figures unseen
-            if "/" + args.rtl in name:
-                elsewhere.add(name)
-            continue
-        for number in source_lines(point):
-            lines[(name, number)] += point["count"]
-        if kind == "branch" or (kind == "line" and point.get("o") == "case"):
-            key = (name, int(point.get("l", 0)), int(point.get("n", 0)), point.get("o", ""))
-            branches[key] += point["count"]
-
-    status = 0
-    for name in sorted(elsewhere):
-        print(f"not counted, named outside {args.rtl}: {name}")
-        status = 1
-    per_file = collections.defaultdict(lambda: [0, 0, 0, 0])
-    for (name, _), count in lines.items():
-        per_file[name][1] += 1
-        per_file[name][0] += count > 0
-    for (name, *_), count in branches.items():
-        per_file[name][3] += 1
-        per_file[name][2] += count > 0
-    print(f"{'file':40} {'lines':>13} {'branches':>13}")
-    for name in sorted(per_file):
-        hit_lines, all_lines, hit_branches, all_branches = per_file[name]
-        print(f"{name:40} {hit_lines:6}/{all_lines:<6} {hit_branches:6}/{all_branches:<6}")
-
-    line_hit = sum(1 for count in lines.values() if count)
-    branch_hit = sum(1 for count in branches.values() if count)
-    line_pct = 100.0 * line_hit / max(1, len(lines))
-    branch_pct = 100.0 * branch_hit / max(1, len(branches))
-    print(f"lines {line_hit} of {len(lines)}, {line_pct:.1f}% (target {args.min_line:.0f}%)")
-    print(f"branches {branch_hit} of {len(branches)}, {branch_pct:.1f}% (target {args.min_branch:.0f}%)")
-    if not lines or line_pct < args.min_line:
-        print("line coverage under target")
-        status = 1
-    if not branches or branch_pct < args.min_branch:
-        print("branch coverage under target")
-        status = 1
+    tally = coverage_data.Tally(coverage_data.read_points(args.data), args.rtl)
+    status = tally.report(args.min_line, args.min_branch)
+    users = tally.users
 
     planned = cover_points_of_plan(args.plan)
     if not planned:
@@ -141,13 +72,7 @@ def main():
         print(f"note {name} {users[name]}: cover point not in the test plan")
 
     if args.missed:
-        with open(args.missed, "w") as handle:
-            for (name, number), count in sorted(lines.items()):
-                if not count:
-                    handle.write(f"line {name}:{number}\n")
-            for (name, number, column, kind), count in sorted(branches.items()):
-                if not count:
-                    handle.write(f"branch {name}:{number}:{column} {kind}\n")
+        tally.write_missed(args.missed)
     return status
 
 

@@ -34,6 +34,8 @@ def main():
     parser.add_argument("--nomatch", action="append", default=[],
                         help="signal left out of the matching, so its partition is proved sequentially")
     parser.add_argument("--depth", type=int, default=8)
+    parser.add_argument("--combinational", action="store_true",
+                        help="prove with SAT on matched registers, for a fault that touches no register")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--build", default="build/eqy")
     args = parser.parse_args()
@@ -90,9 +92,14 @@ def main():
         handle.write("[match *]\n")
         for signal in args.nomatch:
             handle.write("gold-nomatch %s\ngate-nomatch %s\n" % (signal, signal))
-        # Only the solver's k-induction is used. The built-in SAT strategy
-        # passed a reset-value mutant that the solver shows is observable.
-        handle.write("\n[strategy sby]\nuse sby\ndepth %d\nengine smtbmc yices\n" % args.depth)
+        # Only the solver's k-induction is used for a fault that can reach a
+        # register. The built-in SAT strategy passed a reset-value mutant that
+        # the solver shows is observable, because it assumes matched registers
+        # equal; a fault in logic between registers leaves that true.
+        if args.combinational:
+            handle.write("\n[strategy sat]\nuse sat\ndepth %d\n" % args.depth)
+        else:
+            handle.write("\n[strategy sby]\nuse sby\ndepth %d\nengine smtbmc yices\n" % args.depth)
 
     result = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "m%s.eqy" % args.id], cwd=work,
                             capture_output=True, text=True)

@@ -107,6 +107,18 @@ module bcpr_out_latency_formal #(
   // watch_left_reg-th m_axis beat from now. That is the beat its z beat
   // completes, or the next one for lane s mod LANES and up of a rotated
   // window.
+  // FIFO OCCUPANCY
+  // The FIFO keeps no count of its own, so the harness follows push and pop.
+  logic [COUNT_W-1:0] fifo_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_count_reg <= {COUNT_W{1'b0}};
+    end else begin
+      fifo_count_reg <= fifo_count_reg + COUNT_W'(dut.push_reg) - COUNT_W'(dut.u_fifo.head_pop);
+    end
+  end
+
   logic [COUNT_W-1:0] queue_reg;
 
   wire                out_beat = m_axis_tvalid;
@@ -218,7 +230,7 @@ module bcpr_out_latency_formal #(
       // stays empty and few beats wait.
       a_queue :
       assert (queue_reg == COUNT_W'(dut.emit) + COUNT_W'(dut.push_reg) +
-              COUNT_W'(dut.u_fifo.count_reg) + COUNT_W'(dut.u_skid.main_valid_reg));
+              fifo_count_reg + COUNT_W'(dut.u_skid.main_valid_reg));
       a_queue_max : assert (queue_reg <= COUNT_W'(QUEUE_MAX));
       a_skid_empty : assert (!dut.u_skid.skid_valid_reg);
       a_input : assert (dut.in_valid_reg == last_valid_reg);
@@ -227,7 +239,7 @@ module bcpr_out_latency_formal #(
         a_rotated : assert (dut.rotated_reg == (start_lane_reg != 0));
       end
       a_fifo_split :
-      assert (dut.u_fifo.count_reg == dut.u_fifo.unfetched_reg +
+      assert (fifo_count_reg == dut.u_fifo.unfetched_reg +
               COUNT_W'(dut.u_fifo.arrive_count_reg) + COUNT_W'(dut.u_fifo.head_count_reg));
       a_fifo_unfetched : assert (dut.u_fifo.unfetched_reg <= 2);
       a_fifo_head :

@@ -88,13 +88,18 @@ module tb_top;
       .tuser (s_axis_tuser)
   );
 
-  bceq_tb_axis_sink u_sink (
+  tb_axis_sink #(
+      .PLUSARG_SETTINGS(1'b0),
+      .OWN_RANDOM      (1'b1)
+  ) u_sink (
       .clk   (clk),
       .rst_n (rst_n),
       .tready(m_axis_tready)
   );
 
-  bceq_tb_apb_master u_apb (
+  tb_apb_master #(
+      .ADDR_W(`BCEQ_APB_ADDR_W)
+  ) u_apb (
       .clk    (clk),
       .cycle  (cycle),
       .psel   (s_apb_psel),
@@ -103,6 +108,7 @@ module tb_top;
       .paddr  (s_apb_paddr),
       .pwdata (s_apb_pwdata),
       .pstrb  (s_apb_pstrb),
+      .pprot  (),
       .prdata (s_apb_prdata),
       .pready (s_apb_pready),
       .pslverr(s_apb_pslverr)

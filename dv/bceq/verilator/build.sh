@@ -11,7 +11,7 @@ jobs=$(( $(nproc) < 4 ? $(nproc) : 4 ))
 mkdir -p "$directory"
 
 # A build newer than every source is kept
-if [ -x "$directory/tb_top" ] && [ -z "$(find rtl/bceq rtl/shared dv/bceq/tb dv/bceq/bind dv/bceq/verilator -newer "$directory/tb_top" -print -quit)" ]; then
+if [ -x "$directory/tb_top" ] && [ -z "$(find rtl/bceq rtl/shared dv/bceq/tb dv/shared/tb dv/bceq/bind dv/bceq/verilator -newer "$directory/tb_top" -print -quit)" ]; then
   echo "$directory/tb_top is up to date"
   exit 0
 fi

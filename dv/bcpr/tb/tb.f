@@ -1,8 +1,8 @@
 +incdir+rtl/shared
 +incdir+rtl/bcpr
 dv/bcpr/tb/bcpr_tb_axis_source.sv
-dv/bcpr/tb/bcpr_tb_axis_sink.sv
-dv/bcpr/tb/bcpr_tb_apb_master.sv
+dv/shared/tb/tb_axis_sink.sv
+dv/shared/tb/tb_apb_master.sv
 dv/bcpr/tb/bcpr_tb_scoreboard.sv
 dv/bcpr/bind/bcpr_apb_checker.sv
 dv/bcpr/bind/bcpr_fd_mimo_checker.sv

@@ -93,14 +93,18 @@ module tb_top;
       .tuser (s_axis_tuser)
   );
 
-  bcpr_tb_axis_sink u_sink (
+  tb_axis_sink u_sink (
       .clk   (clk),
       .rst_n (rst_n),
       .tready(m_axis_tready)
   );
 
-  bcpr_tb_apb_master u_apb (
+  tb_apb_master #(
+      .ADDR_W     (`BCPR_APB_ADDR_W),
+      .RANDOM_PROT(1'b1)
+  ) u_apb (
       .clk    (clk),
+      .cycle  (cycle),
       .psel   (s_apb_psel),
       .penable(s_apb_penable),
       .pwrite (s_apb_pwrite),

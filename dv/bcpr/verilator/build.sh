@@ -14,7 +14,7 @@ jobs=$(( $(nproc) < 4 ? $(nproc) : 4 ))
 mkdir -p "$directory"
 
 # A build newer than every source is kept
-if [ -x "$directory/tb_top" ] && [ -z "$(find rtl/bcpr rtl/shared dv/bcpr/tb dv/bcpr/bind dv/shared/bind dv/bcpr/verilator -newer "$directory/tb_top" -print -quit)" ]; then
+if [ -x "$directory/tb_top" ] && [ -z "$(find rtl/bcpr rtl/shared dv/bcpr/tb dv/shared/tb dv/bcpr/bind dv/shared/bind dv/bcpr/verilator -newer "$directory/tb_top" -print -quit)" ]; then
   echo "$directory/tb_top is up to date"
   exit 0
 fi

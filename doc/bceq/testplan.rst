@@ -19,6 +19,9 @@ The testbench is plain SystemVerilog with tasks, in ``dv/bceq/tb``. It reads
 the case directory named by ``+case=DIR`` and runs ``scenario.txt`` line by
 line. The random gaps and stalls come from generators of the bus models,
 seeded by ``+tb_seed``, so a test gives the same traffic in every simulator.
+The sink and the APB master are shared with the CPR testbench in
+``dv/shared/tb``. This testbench sets the sink's ``OWN_RANDOM`` and clears
+its ``PLUSARG_SETTINGS``, and it leaves ``pprot`` of the master unconnected.
 
 .. list-table::
    :header-rows: 1
@@ -32,11 +35,11 @@ seeded by ``+tb_seed``, so a test gives the same traffic in every simulator.
        beat, whole or cut after N beats, orphan beats of random data, random
        gaps, random TUSER and data while idle
    * - sink
-     - ``bceq_tb_axis_sink.sv``
+     - ``dv/shared/tb/tb_axis_sink.sv``
      - drives ``m_axis_tready`` with random stalls, optional stalls of 600 to
        4,000 cycles, and a hold from the scenario
    * - APB master
-     - ``bceq_tb_apb_master.sv``
+     - ``dv/shared/tb/tb_apb_master.sv``
      - setup and access phases driven at the falling edge, waits for PREADY,
        returns PRDATA and PSLVERR and records the setup cycle
    * - scoreboard
@@ -687,6 +690,37 @@ unit benches and the top-level tests smoke, sink_stalls, frame_errors,
 load_in_flight, reset_mid, bank_swap_mid and apb_errors pass with the new
 sections. With the skid buffer fault ``a_order`` fires in the framing bench,
 and with the lost LOAD ``a_load_once`` fires in the register bench.
+
+Mutants
+-------
+
+``dv/bceq/mutants/mutants.tsv`` holds 30 one-line faults, deliberate test
+bugs each applied to a copy of the tree, drawn once with ``shuf`` across the
+eight units (15 in control logic) by::
+
+   python3 dv/shared/mutants/draw.py --block bceq --unit in=4=unit:frame=rtl/bceq/bceq_in.v=2 ...
+
+with 4 rows for bceq_in, 3 each for bceq_fft, bceq_cd, bceq_ifft and
+bceq_out, 4 for bceq_mimo, 6 for bceq_adapt and 4 for bceq_regs, and
+committed before any run. ``make mutants BLOCK=bceq`` runs them through
+``dv/shared/mutants/run.py`` against the unit testbench each row names, with
+the rules of the CPR slice (test plan of the CPR slice, section "Mutants").
+The first run left nine survivors:
+
+- Row 18 (the valid pipe of the adaptation loop reset to ones) needed a test.
+  The equalizer unit testbench now checks every event pulse in every cycle
+  and resets the units with a window's last beats inside the loop, which
+  kills it.
+- Rows 1, 9, 16, 22, 23 and 29 are proved equivalent by
+  ``dv/shared/mutants/eqy.py``, with the commands in ``equivalent.txt``.
+  Rows 1, 22, 23 and 29 widen or narrow a zero or sign extension that an
+  assignment then truncates, and rows 9 and 16 sit in generate branches that
+  no instance of the block elaborates. Except for row 1, they change no
+  register, so they are proved by SAT on matched registers
+  (``--combinational``).
+- Rows 3 and 13 are waived in ``waivers.txt`` with their reasons: each
+  changes the reset value of a register that is always written before it is
+  read.
 
 Runs outside CI
 ---------------

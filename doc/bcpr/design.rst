@@ -272,13 +272,14 @@ simulation of the macro build.
 Forward FFT cores
 -----------------
 
-Each forward FFT is a chain of radix-2 butterflies with single delay
-feedback, taken three stages at a time as radix-2^3 groups that start at
-stages 0, 3, 6 and 9. At LANES 4 the four lanes run the half-spans 1,024 down
-to 4 in lockstep and share one delay memory word per stage. The half-spans 2
-and 1 pair lanes within a beat (``bcpr_fft_beat_stage``). At LANES 1 all
-eleven stages use delay feedback. Points enter in natural order and bins
-leave in bit-reversed order.
+The forward FFTs are the shared core ``bcpr_fft_fwd`` of "Shared FFT cores"
+at W = 18. It is a chain of radix-2 butterflies with single delay feedback,
+taken as radix-2^4 groups of 4, 4 and 3 stages that start at stages 0, 4 and
+8. At LANES 4 the four lanes run the half-spans 1,024 down to 4 in lockstep
+and share one delay memory word per stage. The half-spans 2 and 1 pair lanes
+within a beat (``bcpr_fft_dif_lanes``). At LANES 1 all eleven stages use
+delay feedback. Points enter in natural order and bins leave in bit-reversed
+order.
 
 The factor after a butterfly depends on the stage's phase in its group:
 
@@ -291,23 +292,29 @@ The factor after a butterfly depends on the stage's phase in its group:
      - Cycles
      - Real multipliers per lane
    * - 0
-     - 0, 3, 6, 9
+     - 0, 4, 8
      - -j on the last quarter of the group, applied by the next stage
      - 2
      - 0
    * - 1
-     - 1, 4, 7
+     - 1, 5, 9
      - (K, -K) and (-K, -K) by shift and add, -j (m = 2) applied by the next
        stage
-     - 4
+     - 5
      - 0
-   * - 1
+   * - 2
+     - 2, 6
+     - the W16 factors W(128 m) by shift and add, -j (m = 4) applied by the
+       next stage
+     - 5
+     - 0
+   * - 2
      - 10
      - none
      - 2
      - 0
-   * - 2
-     - 2, 5, 8
+   * - 3
+     - 3, 7
      - general twiddle W(q)
      - 5
      - 3
@@ -316,25 +323,27 @@ A -j is never stored. The next stage takes the flagged second operand c as
 (c_im, -c_re) inside its add and subtract, because -j times the most negative
 18-bit code needs 19 bits. The sums and differences fit in 19 bits with or
 without the fold. Which operands are flagged follows from the position bits
-k1, k2 and k3 of the specification. Operands leave a stage in position
-order, so ``bcpr_fft_dif_ctrl`` counts the output beats next to the drain
-count, and the bits of that count select the fold and the factors.
+k1 to k4 of the specification. Operands leave a stage in position order, so
+``bcpr_fft_dif_ctrl`` counts the output beats next to the drain count, and
+the bits of that count select the fold and the factors.
 
-The W8 stage (``bcpr_fft_dif_w8``) forms v_re + v_im and v_im - v_re for
-m = 1, or v_im - v_re and -(v_re + v_im) for m = 3, in a 21-bit pre-add
-stage. The next stage multiplies by K = 11,585 as six shifted terms in one
-carry-save tree and carry-propagate add. Operands without a W8 factor take
-2^14 there instead of K, so every position of the stage rounds the same
-35-bit product by 2^15.
+The W8 and W16 stages share one constant rotation (``bcpr_fft_rotate``
+behind ``bcpr_fft_dif_rotate``). Its operand register turns the factors
+m = 5 to 7 into m = 1 to 3 by an exact -j on the operand and swaps the parts
+for m = 3. The next register holds the operand parts times C = 15,137 and
+S = 6,270 (or K twice, or 2^14 and 0 where there is no factor), each as four
+to six shifted terms, and the third holds the two sums. Every position of
+the stage then rounds the same 35-bit product by 2^15.
 
 The twiddle stage (``bcpr_fft_dif_twiddle``) reads W(q) and the sums the
 product needs from its own copy of ``bcpr_twiddle_rom`` per lane. The index
-q = n4 (k1 + 2 k2 + 4 k3) 2^G is an accumulator that steps by LANES k 2^G per
-beat and restarts at each half-span, so no address product is formed. The
-table's output register meets the butterfly operand register, and
-``bcpr_cmul3`` (pre-add, full-width products, post-add) feeds the rounding
-register. At LANES 4 a forward FFT therefore has 4 lanes x 3 twiddle stages x
-3 = 36 real multipliers, and nothing else in it multiplies two signals.
+q = n5 (k1 + 2 k2 + 4 k3 + 8 k4) 2^G is an accumulator that steps by
+LANES k 2^G per beat and restarts at each half-span, so no address product
+is formed. The table's output register meets the butterfly operand
+register, and ``bcpr_cmul3`` (pre-add, full-width products, post-add) feeds
+the rounding register. At LANES 4 a forward FFT therefore has 4 lanes x 2
+twiddle stages x 3 = 24 real multipliers, and nothing else in it multiplies
+two signals.
 
 Wiener bank
 -----------
@@ -390,9 +399,9 @@ Latency
 -------
 
 The figures below are the unit latencies at LANES 4 as the unit testbenches
-measure them. The forward FFT cores take 548 cycles from a block's last beat
-to its last bin (2,084 at LANES 1), and the inverse core 554 cycles from its
-last input to its last output (2,090 at LANES 1). The 554 cycles at LANES 4
+measure them. The forward FFT cores take 554 cycles from a block's last beat
+to its last bin (2,090 at LANES 1), and the inverse core 558 cycles from its
+last input to its last output (2,094 at LANES 1). The 558 cycles at LANES 4
 are also proved (test plan, "Formal proofs").
 
 .. list-table::
@@ -403,7 +412,7 @@ are also proved (test plan, "Formal proofs").
    * - last input beat to last fft_in beat (bcpr_seg_buf)
      - 2
    * - last fft_in beat to last bin (bcpr_int_fft)
-     - 552
+     - 558
    * - last bin to spectrum slot complete (bcpr_fd_mimo)
      - at most 152
    * - slot complete to first theta written (bcpr_theta)
@@ -425,18 +434,19 @@ not grow over a long stream.
 Inverse FFT cores
 -----------------
 
-bcpr_theta runs its two inverse FFTs as two transforms of one core
-(``bcpr_fft_inv`` with ``TRANSFORMS`` 2). They always move in lockstep, so
-they share the stage control, one delay memory word per stage and the
-twiddle ROMs, and each keeps its own butterflies and multipliers. Points
-enter in bit-reversed order and leave in natural order.
+bcpr_theta runs its two inverse FFTs as two transforms of one shared core
+(``bcpr_fft_inv`` of "Shared FFT cores" at W = 24 with ``TRANSFORMS`` 2).
+They always move in lockstep, so they share the stage control, one delay
+memory word per stage and the twiddle ROMs, and each keeps its own
+butterflies and multipliers. Points enter in bit-reversed order and leave in
+natural order.
 
 The core is a chain of radix-2 decimation-in-time butterflies with single
-delay feedback. Stages 0 and 1 come first, and three radix-2^3 groups follow
-at stages 2, 5 and 8, each behind a general twiddle. At LANES 4 the
-half-spans 1 and 2 pair lanes within a beat (``bcpr_fft_dit_lanes``), and the
-lanes run the half-spans 4 to 1,024 in lockstep. At LANES 1 all eleven stages
-use delay feedback.
+delay feedback in radix-2^4 groups of 4, 4 and 3 stages at stages 0, 4 and
+8, with a general twiddle before the second and the third group. At LANES 4
+the half-spans 1 and 2 pair lanes within a beat (``bcpr_fft_dit_lanes``),
+and the lanes run the half-spans 4 to 1,024 in lockstep. At LANES 1 all
+eleven stages use delay feedback.
 
 .. list-table::
    :header-rows: 1
@@ -452,17 +462,17 @@ use delay feedback.
      - 2
      - 0
    * - ``bcpr_fft_dit_stage``
-     - 0 and 1 at LANES 1, 2, 3, 5, 6, 8, 9
-     - 1, and j on the upper half of each second half of stages 1, 3, 6 and 9
+     - 0 and 1 at LANES 1, 4, 5, 8, 9
+     - 1, and j where bit G of the position is set in stages 1, 5 and 9
      - 2
      - 0
-   * - ``bcpr_fft_dit_w8``
-     - 4, 7, 10
-     - 1, (K, K), j or (-K, K) by m
-     - 4
+   * - ``bcpr_fft_dit_rotate``
+     - 2, 6, 10 (W8) and 3, 7 (W16)
+     - E(256 m) or E(128 m) by m
+     - 5
      - 0
    * - ``bcpr_fft_inv_twiddle``
-     - before 2, 5, 8
+     - before 4 and 8
      - E(q) on every point
      - 5
      - 3
@@ -471,32 +481,32 @@ A j is folded into the butterfly. The stage forms a_re - c_im and
 a_im + c_re for the sum and the reverse for the difference, so the most
 negative code is never negated on its own and the 25-bit results are exact.
 
-The W8 stage forms c_re + c_im and c_re - c_im in a pre-add stage. The next
-stage multiplies them by K = 11,585 as six shifted terms in one carry-save
-tree and carry-propagate add, or by 2^14 for m = 0 and 2. For m = 2 and 3 the
-butterfly subtracts the real part of t instead of adding it, which stands in
-for its negation. The low 14 bits of 2^14 a are zero, so the butterfly adds
-only the bits from 14 up, and the low bits of t give the sticky bit and the
-borrow of the difference. A delay memory entry holds 27 bits per part, the
-first operand or a difference cut to those bits and the sticky bit, and one
-rounding unit per part serves the sums and the drained differences.
+The W8 and W16 stages pass every input through the constant rotation of the
+forward cores, in its conjugate form, which gives the exact product t for a
+second operand and 2^14 a for a first one in three cycles. The low 14 bits
+of 2^14 a are zero, so the butterfly adds only the bits from 14 up, and the
+low bits of t give the sticky bit and the borrow of the difference. A delay
+memory entry holds 27 bits per part, the first operand or a difference cut
+to those bits and the sticky bit, and one rounding unit per part serves the
+sums and the drained differences.
 
 Each lane of the twiddle unit reads its own ``bcpr_twiddle_rom``. The index
-q = n4 (m1 + 2 m2 + 4 m3) 2,048 / L is kept in an accumulator that restarts
-at every run of 2^G points, so no address product is formed. The ROM is read
-at -q, because E(q) = W(-q) holds exactly for the rounded table, and its
-real part and sums go straight into ``bcpr_cmul3``. The product is rounded by
-2^14 and saturated in the stage after the post-add.
+q = n D 2,048 / 2^(G + k), with D the reversed k-bit digit of the group, is
+kept in an accumulator that restarts at every run of 2^G points, so no
+address product is formed. The ROM is read at -q, because E(q) = W(-q) holds
+exactly for the rounded table, and its real part and sums go straight into
+``bcpr_cmul3``. The product is rounded by 2^14 and saturated in the stage
+after the post-add.
 
 ``bcpr_fft_dit_ctrl`` counts the beats of a group. A second operand takes its
 first operand from the delay memory, its sum leaves at once and its
 difference waits. The differences leave one per cycle from the cycle after
 the group's last second operand, whatever the input does, so a block's last
-point leaves 554 cycles after its last input at LANES 4 (the 511 beats of
-the half-spans and 43 pipeline cycles) and 2,090 cycles at LANES 1.
+point leaves 558 cycles after its last input at LANES 4 (the 511 beats of
+the half-spans and 47 pipeline cycles) and 2,094 cycles at LANES 1.
 
-At LANES 4 each transform has 36 real multipliers (4 lanes, 3 twiddles, 3
-per product) and the two transforms 72, with no other product of two
+At LANES 4 each transform has 24 real multipliers (4 lanes, 2 twiddles, 3
+per product) and the two transforms 48, with no other product of two
 signals.
 
 Pipelining
@@ -567,7 +577,7 @@ is split into 12-bit halves for the same reason as in the MAC.
      -
    * - 4
      - carry-save sum
-     - index k m
+     - index register
    * - 5
      - low add
      - ROM address
@@ -595,7 +605,28 @@ Repacking takes stages 12 and 13, and the slot RAMs are written at stage 14.
 At LANES 4 the unit performs 96 real multiplications per cycle for the MIMO
 product (two bins, 16 complex products each) and 24 for the linear phase
 (eight complex products), split into 192 and 48 partial products. The index
-k m adds two 10 by 11 bit products that keep only 11 bits.
+k m takes no multiplier.
+
+Linear phase index
+------------------
+
+The pairing unit forms the index k m mod 2,048 of every bin by accumulation,
+and each pair leaves it with the index of both its lanes. The bins of a
+segment arrive in bit-reversed order, one beat for each key j of K bits (9 at
+LANES 4, 11 at LANES 1), and an accumulator holds j m mod 2,048 for the next
+beat. When the beat count steps over t trailing ones, the key rises by
+3 x 2^(K-1-t) - 2^K, so the accumulator adds 3m shifted left by K - 1 - t and
+subtracts the wrap m 2^K, which is zero at LANES 1. The first beat of a
+segment has key 0 and index 0, and 3m and the wrap are registered from the
+descriptor with that beat.
+
+The partner of key j is 2^K - j, whose index is the wrap less that of j.
+At LANES 1 the key 1,024 is paired with key 0 for the shared C row, and the
+lower key's index is then 0. The index of the lower key and, at LANES 4, the
+two bits of the wrap travel through the pair queue with the pair. At LANES 4
+the second MIMO lane takes the bin 512 above its key, so its index adds the
+wrap. The results are exact modulo 2,048 for every bin, and the bound checker
+of bcpr_fd_mimo compares each lane's index with k m.
 
 Stage-1 rotation
 ----------------

@@ -19,7 +19,9 @@ Testbench
 ---------
 
 The testbench is plain SystemVerilog with tasks. It reads the case directory
-named by ``+case=DIR`` and runs ``scenario.txt`` line by line.
+named by ``+case=DIR`` and runs ``scenario.txt`` line by line. The sink and
+the APB master are shared with the equalizer testbench in ``dv/shared/tb``,
+and this testbench sets the master's ``RANDOM_PROT``.
 
 .. list-table::
    :header-rows: 1
@@ -32,13 +34,13 @@ named by ``+case=DIR`` and runs ``scenario.txt`` line by line.
      - packs LANES symbols of ``input.hex`` per beat, SOS, PINDEX and PHASE on
        the first beat, random TUSER bits elsewhere, random gaps
    * - sink
-     - ``bcpr_tb_axis_sink.sv``
+     - ``dv/shared/tb/tb_axis_sink.sv``
      - drives ``m_axis_tready`` with random stalls and, optionally, stalls of
-       600 to 4,000 cycles
+       600 to 4,000 cycles, drawn with ``$urandom``
    * - APB master
-     - ``bcpr_tb_apb_master.sv``
-     - setup and access phases driven at the falling edge, waits for
-       PREADY, returns PRDATA and PSLVERR
+     - ``dv/shared/tb/tb_apb_master.sv``
+     - setup and access phases driven at the falling edge, a random PPROT,
+       waits for PREADY, returns PRDATA and PSLVERR
    * - scoreboard
      - ``bcpr_tb_scoreboard.sv``
      - compares every output symbol and its pilot flags with
@@ -524,7 +526,7 @@ pipeline and only the control decides when a beat leaves.
      - ``latency_out.prove4`` and ``latency_out.prove`` (full output FIFO,
        k-induction)
 
-The terms add up to 1,362 cycles at LANES 4. The stage-2 hold per segment is
+The terms add up to 1,372 cycles at LANES 4. The stage-2 hold per segment is
 9 + span + 61 cycles, at most 458, and a theta FIFO reservation is held at
 most 951 cycles, so neither the stage-2 start nor the theta FIFO room check
 waits when slots complete at least 512 cycles apart. ``latency_waits.prove``
@@ -639,7 +641,7 @@ the unit's current files with::
 
    python3 dv/shared/mutants/draw.py --block bcpr --unit int_fft=4=unit:int_fft=FILE,FILE,...
 
-``dv/bcpr/mutants/eqy.py ID`` proves a mutant equivalent to the original module
+``dv/shared/mutants/eqy.py ID`` proves a mutant equivalent to the original module
 with eqy. Each partition is proved by k-induction with the solver (depth 8).
 A register whose reset value is mutated is left out of the matching
 (``--nomatch``), together with any register its argument needs, so that its
@@ -660,7 +662,9 @@ registers of the two versions by name, and proves that their next values and
 outputs agree, which makes the two equal from any common start. ``--macros``
 does the same on the macro build, with the macros as black boxes paired by
 instance. It is run by hand, not in CI. Each proof was shown to fail once on
-a scratch copy with a planted fault.
+a scratch copy with a planted fault. bcpr_fft_dit_w8 was later replaced by
+the rotation stages of the radix-2^4 cores, which the FFT unit testbenches
+check bit for bit against the model.
 
 .. list-table::
    :header-rows: 1

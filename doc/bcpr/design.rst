@@ -416,7 +416,7 @@ are also proved (test plan, "Formal proofs").
    * - last bin to spectrum slot complete (bcpr_fd_mimo)
      - at most 152
    * - slot complete to first theta written (bcpr_theta)
-     - 563
+     - 567
    * - stage-2 start to first y beat (bcpr_theta)
      - 9
    * - y beat holding s to first w beat (bcpr_pilot), by P and N_d
@@ -425,7 +425,7 @@ are also proved (test plan, "Formal proofs").
      - 24
 
 The stage-2 start also waits for the y delay of the window's first pilots, so
-the first output beat follows the last input beat by 1,325 to 1,359 cycles
+the first output beat follows the last input beat by 1,335 to 1,369 cycles
 in the top-level tests that check it, against the 1,600-cycle limit. A
 spectrum read may start in the cycle of the previous read's last address, so
 back-to-back slots are read at the admission interval and the latency does

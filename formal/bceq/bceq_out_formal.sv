@@ -43,6 +43,18 @@ module bceq_out_formal #(
   logic [     BEAT_W-1:0] m_axis_tdata;
   logic                   m_axis_tlast;
 
+  // FIFO OCCUPANCY
+  // The FIFO keeps no count of its own, so the harness follows push and pop.
+  logic [OWED_W-1:0] fifo_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_count_reg <= {OWED_W{1'b0}};
+    end else begin
+      fifo_count_reg <= fifo_count_reg + OWED_W'(dut.push_reg) - OWED_W'(dut.u_fifo.head_pop);
+    end
+  end
+
   logic [     OWED_W-1:0] owed_reg;  // beats reserved and not yet written
   logic [     OWED_W-1:0] inside_reg;  // beats written and not yet left
   logic [     OWED_W-1:0] ahead_reg;  // beats to leave before the watched one
@@ -215,7 +227,7 @@ module bceq_out_formal #(
 `ifdef CHECK_CREDIT
       // Credits stay within the FIFO and the FIFO never overflows
       a_credit_bound : assert (credit_avail <= CREDIT_W'(FIFO_DEPTH));
-      a_fifo_room : assert (!(dut.push_reg && dut.u_fifo.count_reg == FIFO_DEPTH));
+      a_fifo_room : assert (!(dut.push_reg && fifo_count_reg == DEPTH_BEATS));
       if (credit_take) begin
         a_credit_charge : assert (CREDIT_W'(credit_beats) <= credit_avail);
       end
@@ -223,10 +235,10 @@ module bceq_out_formal #(
       // Every reserved beat is owed, on its way, in the FIFO or in the skid
       a_credit_sum :
       assert (OWED_W'(credit_avail) + owed_reg + OWED_W'(dut.push_reg) +
-              OWED_W'(dut.u_fifo.count_reg) + OWED_W'(dut.u_skid.main_valid_reg) +
+              fifo_count_reg + OWED_W'(dut.u_skid.main_valid_reg) +
               OWED_W'(dut.u_skid.skid_valid_reg) == DEPTH_BEATS);
       a_fifo_split :
-      assert (OWED_W'(dut.u_fifo.count_reg) == OWED_W'(dut.u_fifo.unfetched_reg) +
+      assert (fifo_count_reg == OWED_W'(dut.u_fifo.unfetched_reg) +
               OWED_W'(dut.u_fifo.arrive_count_reg) + OWED_W'(dut.u_fifo.head_count_reg));
       a_owed_bound : assert (owed_reg <= DEPTH_BEATS);
       a_skid_order : assert (dut.u_skid.main_valid_reg || !dut.u_skid.skid_valid_reg);
@@ -262,7 +274,7 @@ module bceq_out_formal #(
                          dut.u_fifo.arrive_count_reg != 2'd0));
       a_write_ptr :
       assert (wrap(write_slot + POS_W'(SLOTS) - fetch_slot, SLOTS) == wrap(unfetched, SLOTS));
-      a_count : assert (OWED_W'(dut.u_fifo.count_reg) == OWED_W'(ram_base + unfetched - head_base));
+      a_count : assert (fifo_count_reg == OWED_W'(ram_base + unfetched - head_base));
       a_inside_bound : assert (inside_reg + owed_reg <= DEPTH_BEATS);
       a_inside_sum : assert (OWED_W'(credit_avail) + owed_reg + inside_reg == DEPTH_BEATS);
       a_head_places : assert (head_ok);
@@ -287,8 +299,8 @@ module bceq_out_formal #(
   always @(posedge clk) begin
     if (past_valid_reg && rst_n) begin
       c_watch_late : cover (leave && m_axis_tdata[0] && m_axis_tlast && ahead_reg == 0 &&
-                            watch_reg == W_INSIDE && dut.u_fifo.count_reg > 2);
-      c_full : cover (dut.u_fifo.count_reg == FIFO_DEPTH - 2 && credit_avail == 0);
+                            watch_reg == W_INSIDE && fifo_count_reg > 2);
+      c_full : cover (fifo_count_reg == OWED_W'(FIFO_DEPTH - 2) && credit_avail == 0);
       c_stall_full : cover (!m_axis_tready && m_axis_tvalid && credit_avail == 0 &&
                             owed_reg == 0);
     end

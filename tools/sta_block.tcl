@@ -35,11 +35,14 @@ proc part_total {part name} {
   return $total
 }
 
-proc part_slack {part} {
+proc part_slack {part {name worst_setup_slack_ps}} {
   global figure places
-  set slack $figure($part,worst_setup_slack_ps)
+  set slack none
+  if {[info exists figure($part,$name)]} {
+    set slack $figure($part,$name)
+  }
   foreach {box count} $places($part) {
-    set box_slack [part_slack $box]
+    set box_slack [part_slack $box $name]
     if {$slack eq "none" || ($box_slack ne "none" && $box_slack < $slack)} {
       set slack $box_slack
     }
@@ -51,17 +54,17 @@ proc part_slack {part} {
 # Written ahead of the link, so that they stand even where the link fails.
 set summary [open $parts_dir/summary.txt w]
 puts $summary "Each unit by its own runs, LANES 4, slow corner, 2.25 ns"
-puts $summary [format "%-22s %10s %10s %10s %7s %12s" unit slack_ps cells registers macros multipliers]
+puts $summary [format "%-22s %10s %10s %10s %10s %7s %12s" unit slack_ps reset_ps cells registers macros multipliers]
 foreach {part count} $places($top) {
   if {[info exists seen($part)]} {
     continue
   }
   set seen($part) 1
-  puts $summary [format "%-22s %10s %10d %10d %7d %12d" $part [part_slack $part] \
-    [part_total $part cells] [part_total $part registers] [part_total $part macros] \
+  puts $summary [format "%-22s %10s %10s %10d %10d %7d %12d" $part [part_slack $part] \
+    [part_slack $part reset_setup_slack_ps] [part_total $part cells] [part_total $part registers] [part_total $part macros] \
     [part_total $part multipliers]]
 }
-puts $summary [format "%-22s %10s %10d %10d %7d %12d" "block (sum)" "" \
+puts $summary [format "%-22s %10s %10s %10d %10d %7d %12d" "block (sum)" "" "" \
   [part_total $top cells] [part_total $top registers] [part_total $top macros] \
   [part_total $top multipliers]]
 puts $summary "Multipliers are the products of two signals that synthesis keeps as words;"
@@ -91,8 +94,9 @@ read_rtl -top $top $netlists
 link_design -as_written $top
 
 # CONSTRAINTS
+# Every path is timed, the reset's too, because the netlists carry the trees
+# that synthesis built.
 read_sdc $repo/syn/bcpr/bcpr.sdc
-read_sdc $repo/syn/bcpr/bcpr_synth.sdc
 
 # REPORTS
 set out $parts_dir/block
@@ -122,10 +126,18 @@ foreach line [read_lines $out/crossings.txt] {
 }
 
 set block_slack [worst_slack -max]
+report_checks -from [get_ports rst_n] -path_count 1 -format end > $out/reset.txt
+set reset_line "no timed path"
+foreach line [read_lines $out/reset.txt] {
+  if {[regexp {^Endpoint (\S+), slack (\S+),} $line match endpoint slack]} {
+    set reset_line [format "%.1f ps to %s" $slack $endpoint]
+  }
+}
 set summary [open $parts_dir/summary.txt a]
 puts $summary "Linked block, slow corner, 2.25 ns"
 puts $summary "block worst setup slack ps [format %.1f $block_slack]"
 puts $summary "block total negative slack ps [format %.1f [total_negative_slack -max]]"
+puts $summary "block reset worst setup slack $reset_line"
 puts $summary "worst endpoints of the linked block:"
 set shown 0
 foreach line [read_lines $out/endpoints.txt] {

@@ -10,6 +10,7 @@ set apart [expr {[lindex $argv 8] eq "1"}]
 set linked [expr {[lindex $argv 9] eq "1"}]
 set kept [lindex $argv 10]
 set block [lindex $argv 11]
+set for_layout [expr {[lindex $argv 12] eq "1"}]
 if {$block eq ""} {
   set block bcpr
 }
@@ -56,10 +57,12 @@ if {[llength $kept] > 0} {
 }
 
 # CONSTRAINTS
-# The block's own files: the unit's ports take the block's port budgets.
+# The block's own files: the unit's ports take the block's port budgets. A
+# netlist made for the layout adds the block's layout file, whose reset
+# paths the router's run times after placement.
 read_sdc $constraints/$block.sdc
-if {[file exists $constraints/${block}_synth.sdc]} {
-  read_sdc $constraints/${block}_synth.sdc
+if {$for_layout && [file exists $constraints/${block}_layout.sdc]} {
+  read_sdc $constraints/${block}_layout.sdc
 }
 if {$linked && [file exists $constraints/${block}_link.sdc]} {
   read_sdc $constraints/${block}_link.sdc
@@ -135,12 +138,28 @@ if {$slack > 1e29} {
   set slack [format %.1f $slack]
 }
 
+# Worst setup slack of the paths from the reset port, none where the unit
+# has no reset port or its paths are not timed
+set reset_slack none
+set reset_port [get_ports -quiet rst_n]
+if {[llength $reset_port] > 0} {
+  report_checks -from $reset_port -path_count 1 -format end > $out/reset.txt
+  set reset_file [open $out/reset.txt]
+  foreach line [split [read $reset_file] "\n"] {
+    if {[regexp {^Endpoint \S+, slack (\S+),} $line match found]} {
+      set reset_slack [format %.1f $found]
+    }
+  }
+  close $reset_file
+}
+
 set summary [open $out/summary.txt w]
 puts $summary "unit $top"
 puts $summary "parameters [join $overrides ,]"
 puts $summary "effort $effort"
 puts $summary "worst_setup_slack_ps $slack"
 puts $summary "total_negative_slack_ps [format %.1f [total_negative_slack -max]]"
+puts $summary "reset_setup_slack_ps $reset_slack"
 puts $summary "cells $cell_count"
 puts $summary "registers $registers"
 puts $summary "macros $macro_count"

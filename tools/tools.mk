@@ -76,6 +76,10 @@ synth-link:
 	  fi
 	@grep "^link and timing" $(BUILD)/synth/block/timing.log >> $(BUILD)/synth/summary.txt
 	@cat $(BUILD)/synth/summary.txt
+	@awk '/^block worst setup slack ps / { found++; if ($$6 < 0) missed = 1 } \
+	  /^failing endpoints of the linked block: / { found++; if ($$7 != 0) missed = 1 } \
+	  END { exit !(found == 2 && !missed) }' $(BUILD)/synth/summary.txt \
+	  || { echo "Linked block: FAILED, negative slack, failing endpoints or a figure missing"; exit 1; }
 
 synth-top:
 	$(synth_cpr_only)
@@ -93,6 +97,8 @@ synth-top:
 # its unit leaves as a black box. UNIT_KEEP names submodules that stay modules
 # of their own, with the ports of their text. A unit of another block names
 # its block, for example make synth-unit BLOCK=bceq UNIT=bceq_mimo.
+# UNIT_LAYOUT=1 makes the netlist for the layout, with the block's layout
+# constraints. The run fails on a negative worst or total setup slack.
 UNIT ?= bcpr_theta
 UNIT_PARAMS ?= LANES=4
 UNIT_EFFORT ?= 2
@@ -101,6 +107,7 @@ UNIT_STAGES ?= 0
 UNIT_APART ?= 0
 UNIT_LINKED ?= 0
 UNIT_KEEP ?=
+UNIT_LAYOUT ?= 0
 UNIT_DIR ?= $(BUILD)/synth_unit/$(UNIT)
 synth-unit:
 	@rm -rf $(UNIT_DIR)
@@ -108,10 +115,14 @@ synth-unit:
 	/usr/bin/time -o $(UNIT_DIR)/resources.txt -f "run_time_s %e\npeak_memory_kb %M" \
 	  $(SYNTH_TOOL) tools/synth.tcl $(CURDIR) $(ASAP7_DIR) $(UNIT_DIR) $(UNIT) $(UNIT_EFFORT) \
 	  "$(UNIT_PARAMS)" "$(UNIT_BOXES)" "$(UNIT_STAGES)" "$(UNIT_APART)" "$(UNIT_LINKED)" "$(UNIT_KEEP)" \
-	  $(SYNTH_BLOCK) > $(UNIT_DIR)/synth.log 2>&1 || { tail -20 $(UNIT_DIR)/synth.log; exit 1; }
+	  $(SYNTH_BLOCK) "$(UNIT_LAYOUT)" > $(UNIT_DIR)/synth.log 2>&1 || { tail -20 $(UNIT_DIR)/synth.log; exit 1; }
 	@grep -q "^synthesis finished" $(UNIT_DIR)/synth.log
 	@grep "^Endpoint .*, from " $(UNIT_DIR)/synth.log > $(UNIT_DIR)/endpoints.txt || true
 	@cat $(UNIT_DIR)/summary.txt
+	@awk '$$1 == "worst_setup_slack_ps" { found++; if ($$2 != "none" && $$2 < 0) missed = 1 } \
+	  $$1 == "total_negative_slack_ps" { found++; if ($$2 < 0) missed = 1 } \
+	  END { exit !(found == 2 && !missed) }' $(UNIT_DIR)/summary.txt \
+	  || { echo "synthesis of $(UNIT): FAILED, negative slack or a figure missing"; exit 1; }
 
 .PHONY: tools-check
 tools-check:
@@ -145,7 +156,7 @@ PNR_HIER_MODULES ?= $(shell sed -n 's/^PNR_HIER_MODULES_$(PNR_UNIT) *= *//p' pnr
 PNR_HIER = $(filter $(PNR_UNIT),$(PNR_EQ_BY_HIERARCHY))
 
 pnr-synth:
-	@$(MAKE) -s synth-unit UNIT=$(PNR_UNIT) UNIT_PARAMS=LANES=1 UNIT_STAGES=1 UNIT_DIR=$(PNR_DIR)/synth \
+	@$(MAKE) -s synth-unit UNIT=$(PNR_UNIT) UNIT_PARAMS=LANES=1 UNIT_STAGES=1 UNIT_LAYOUT=1 UNIT_DIR=$(PNR_DIR)/synth \
 	  UNIT_KEEP="$(if $(PNR_HIER),$(PNR_HIER_MODULES))" > /dev/null \
 	  || { echo "synthesis of $(PNR_UNIT) FAILED, see $(PNR_DIR)/synth/synth.log"; exit 1; }
 

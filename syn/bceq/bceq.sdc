@@ -19,8 +19,8 @@ set_output_delay -clock clk_io -max [expr 0.4 * $clock_period] [all_outputs]
 set_output_delay -clock clk_io -min 20 [all_outputs]
 
 # RESET
-# The synchronous reset reaches every control register and has no tree
-# before placement, so the neighbours may only take 20 percent of the cycle.
+# The synchronous reset reaches every control register through a deep tree,
+# so the neighbours may only take 20 percent of the cycle.
 set_input_delay -clock clk_io -max [expr 0.2 * $clock_period] [get_ports rst_n]
 set_input_delay -clock clk_io -min 20 [get_ports rst_n]
 

@@ -18,8 +18,8 @@ set_input_delay -clock clk_io -min 20 $data_inputs
 set_output_delay -clock clk_io -max [expr 0.4 * $clock_period] [all_outputs]
 set_output_delay -clock clk_io -min 20 [all_outputs]
 
-# Reset is synchronous but fans out unbuffered before placement, so it gets
-# only 20 percent of the cycle until the tree is built.
+# Reset is synchronous and needs a deep tree to reach every control
+# register, so the neighbours get only 20 percent of the cycle for it.
 set_input_delay -clock clk_io -max [expr 0.2 * $clock_period] [get_ports rst_n]
 set_input_delay -clock clk_io -min 20 [get_ports rst_n]
 

@@ -84,10 +84,12 @@ The CD table has two banks. A bank is 2 x LANES RAMs of 2,048 / (2 x LANES)
 words of 32 bits, one per lane, laid out in the forward core's output order,
 so that one read a cycle gives every lane its coefficient and an APB write
 touches one RAM only (the macros have no write mask). The register unit
-refuses an access to a bank while segments tagged with it are in flight, so
-an APB access never meets a datapath read of the same bank. The product uses
-one coefficient for X and Y, and a bypassed segment uses (16,384, 0)
-through the same multipliers.
+counts the segments of each bank from admission to ``seg_done``, the pulse
+that loads ERROR_POWER after the segment's last table read. It refuses an
+access to the shadow bank while a swap is pending or the bank's count is not
+zero, so an APB access never meets a datapath read of the same bank. The
+product uses one coefficient for X and Y, and a bypassed segment uses
+(16,384, 0) through the same multipliers.
 
 ``bceq_ifft`` rounds the inverse output to 12 bits and passes only the beats
 that hold samples of the window's span, from beat floor((2s - 5) / (2

@@ -488,7 +488,7 @@ the cycle of a write, it means that setup cycle.
      - ERROR_POWER
      - RO
      - 0
-     - EPOW of the last window that passed the equalizer
+     - EPOW of the last segment (see Error power)
    * - 0x024
      - EPOW_THRESHOLD
      - RW
@@ -498,7 +498,9 @@ the cycle of a write, it means that setup cycle.
      - SEG_IN
      - RO
      - 0
-     - segments admitted
+     - segments admitted. SEG_IN counts an admission from the second cycle
+       after it, one cycle after ACTIVE_CTRL, ACTIVE_WINDOW, COMMIT_PENDING
+       and SWAP_PENDING change.
    * - 0x02C
      - SEG_OUT
      - RO
@@ -508,7 +510,8 @@ the cycle of a write, it means that setup cycle.
      - ORPHANS
      - RO
      - 0
-     - orphan beats discarded
+     - orphan beats discarded. ORPHANS counts an orphan one cycle after
+       FRAME_ORPHAN is set.
    * - 0x034
      - SNAPSHOT_SEGMENT
      - RO
@@ -651,11 +654,12 @@ applied after reset. Segments admitted while it is clear run with the CD
 stage bypassed, do not adapt and set BANK_INVALID. Firmware therefore loads
 the shadow bank and commits a swap after every reset.
 
-SHADOW_BUSY is set while any segment tagged with the shadow bank has not yet
-passed the equalizer. Any access to the shadow bank (GUARD, RING_COUNT,
-CMA_RADIUS, RING or CD, read or write) while SWAP_PENDING or SHADOW_BUSY is
-set ends with PSLVERR and changes nothing. The staged taps are not part of a
-bank and follow their own rule (see Taps).
+SHADOW_BUSY is set while segments tagged with the shadow bank may still read
+it. It clears in the cycle in which ERROR_POWER takes the EPOW of the last
+segment tagged with the shadow bank. Any access to the shadow bank (GUARD,
+RING_COUNT, CMA_RADIUS, RING or CD, read or write) while SWAP_PENDING or
+SHADOW_BUSY is set ends with PSLVERR and changes nothing. The staged taps are
+not part of a bank and follow their own rule (see Taps).
 
 APB errors
 ----------
@@ -685,7 +689,8 @@ Where requests meet
      - Outcome
    * - a CD or ring table write and a commit with SWAP
      - the write is refused from the commit until the swap is applied and
-       the segments of the old active bank have passed the equalizer
+       SHADOW_BUSY clears in the cycle in which ERROR_POWER takes the EPOW of
+       the last segment tagged with the shadow bank
    * - a commit write and an admission in the same cycle
      - the commit applies at the following admission
    * - a LOAD request and an admission in the same cycle

@@ -355,7 +355,7 @@ module bceq_regs_formal #(
         a_swap_kept : assert (dut.swap_pending_reg == (past_swap_pending_reg && !past_admit_reg));
       end
 
-      // SHADOW_BUSY counts the segments of each bank not yet past the equalizer
+      // SHADOW_BUSY counts the segments of each bank up to their seg_done
       a_bank0_busy : assert (dut.bank0_busy_reg == 4'(bank0_flight));
       a_bank1_busy : assert (dut.bank1_busy_reg == 4'(bank1_flight));
       a_shadow_busy : assert (dut.shadow_busy == (dut.active_bank_reg ? bank0_flight != 3'd0 :

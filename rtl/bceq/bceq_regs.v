@@ -163,7 +163,7 @@ module bceq_regs #(
   reg  [             31:0] orphans_reg;
   reg  [              7:0] snapshot_segment_reg;
   reg  [              7:0] load_segment_reg;
-  reg  [       BUSY_W-1:0] bank0_busy_reg;  // bank 0 segments not yet past the equalizer
+  reg  [       BUSY_W-1:0] bank0_busy_reg;  // bank 0 segments before their seg_done
   reg  [       BUSY_W-1:0] bank1_busy_reg;
 
   // TABLE BANKS

@@ -504,6 +504,7 @@ access that meets a window inserts at most W + 5 wait states, where W is the
 length of that window, and at most 1,553 with the longest window. Symbols
 that stage 2 receives outside the window do not read the table. The access
 is served before the next window begins and never waits for two windows.
+Other table and capture accesses insert at most 4 wait states.
 
 Every access is decided in its setup cycle, the cycle with PSEL high and
 PENABLE low. Whether it ends with PSLVERR, the value a register read returns
@@ -566,7 +567,9 @@ speaks of the cycle of a write, it means that setup cycle.
      - SEG_IN
      - RO
      - 0
-     - segments admitted, modulo 2^32
+     - segments admitted, modulo 2^32, each counted from the second cycle
+       after its admission, one cycle after ACTIVE_CTRL, ACTIVE_WINDOW and
+       the pending bits change
    * - 0x24
      - SEG_OUT
      - RO
@@ -694,10 +697,12 @@ Training capture
 Writing CAPTURE with ARM set arms a capture (CAPTURE_ARMED) unless a capture
 is already armed or busy, in which case the write has no effect. The capture
 records the next admitted segment: its 2,048 x 4 intensities I16 and its
-preliminary estimates v for every pilot at a sample from m to e. From that
-segment's admission until the capture ends CAPTURE_BUSY is set. When both the
-intensities and the estimates of a segment that was not aborted are recorded,
-CAPTURE_ARMED and CAPTURE_BUSY clear and CAPTURE_DONE is set.
+preliminary estimates v for every pilot at a sample from m to e. An ARM
+write in the same cycle as an admission records the following admitted
+segment. From the captured segment's admission until the capture ends
+CAPTURE_BUSY is set. When both the intensities and the estimates of a segment
+that was not aborted are recorded, CAPTURE_ARMED and CAPTURE_BUSY clear, and
+CAPTURE_DONE is set in the next cycle.
 
 A segment cut short is known to be aborted only when its last intensity has
 been recorded. The capture then stays armed and passes to the next segment
@@ -712,9 +717,9 @@ admitted after the aborted one:
 CAPTURE_DONE is not set for an aborted segment, and a capture read is refused
 throughout, because CAPTURE_ARMED stays set.
 
-A reset ends a capture in progress. Intensity words recorded before the
-first reset cycle hold the new values, and every other word keeps its
-previous contents.
+A reset ends a capture in progress. Every intensity or estimate word
+recorded before the first reset cycle holds its new value, and every other
+word keeps its previous contents.
 
 .. list-table::
    :header-rows: 1
@@ -769,3 +774,5 @@ TVALID gaps never change the data.
    * - accuracy
      - output SNR, pilots excluded, within 0.1 dB of a float64 model of the
        same algorithm, for input SNR from 12 to 22 dB
+
+With the sink ready the LANES 1 build accepts one segment every 2,048 cycles.

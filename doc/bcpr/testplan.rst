@@ -168,7 +168,7 @@ Checks
 - Capture reads match ``capture_int.hex`` and ``capture_est.hex``.
 - The bound checker asserts the AXI4-Stream hold rules on both streams, the
   APB setup and hold rules, registers answering without wait states, every
-  APB access completing within 1,024 wait states (a D table access at
+  other APB access completing within 4 wait states (a D table access at
   LANES 1 within 1,553), known control outputs, all
   eight pilot flags of a symbol being equal, and quiet ports while
   ``rst_n`` is low.

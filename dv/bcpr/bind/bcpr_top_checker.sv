@@ -35,10 +35,11 @@ module bcpr_top_checker #(
   // At LANES 1 the D table has one port, and an access waits while a window
   // reads it: one cycle per beat of the longest window, one for its last read
   // and the four wait states of a free port.
-  localparam integer APB_WAIT_LIMIT = 1024;
+  localparam integer REGISTER_WAIT_LIMIT = 0;
+  localparam integer TABLE_WAIT_LIMIT = 4;  // tables and capture memory
   localparam integer D_FREE_WAITS = 4;
   localparam integer D_WAIT_LIMIT =
-      (LANES == 1) ? `BCPR_MAX_WINDOW + 1 + D_FREE_WAITS : APB_WAIT_LIMIT;
+      (LANES == 1) ? `BCPR_MAX_WINDOW + 1 + D_FREE_WAITS : TABLE_WAIT_LIMIT;
 
   int   failures = 0;
 
@@ -54,6 +55,7 @@ module bcpr_top_checker #(
   int   open_beats;
   int   apb_waits;
   int   longest_d_waits = 0;
+  int   longest_table_waits = 0;
   logic first_after_reset;
 
   assign s_handshake = s_axis_tvalid && s_axis_tready;
@@ -63,7 +65,12 @@ module bcpr_top_checker #(
   assign apb_done = apb_access && s_apb_pready;
   assign apb_register = s_apb_paddr < `BCPR_C_TABLE_BASE;
   assign apb_d_table = s_apb_paddr >= `BCPR_D_TABLE_BASE && s_apb_paddr < `BCPR_P_TABLE_BASE;
-  assign apb_limit = apb_d_table ? D_WAIT_LIMIT : APB_WAIT_LIMIT;
+
+  // An unmapped address is held to the bound of the space it lies in, the
+  // register page or the table and capture space above it, because the
+  // specification gives no separate figure for it.
+  assign apb_limit = apb_register ? REGISTER_WAIT_LIMIT :
+      apb_d_table ? D_WAIT_LIMIT : TABLE_WAIT_LIMIT;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -89,10 +96,15 @@ module bcpr_top_checker #(
     if (rst_n && apb_done && apb_d_table && apb_waits > longest_d_waits) begin
       longest_d_waits <= apb_waits;
     end
+    if (rst_n && apb_done && !apb_register && !apb_d_table && apb_waits > longest_table_waits) begin
+      longest_table_waits <= apb_waits;
+    end
   end
 
   final begin
     $display("longest D table access: %0d wait states, bound %0d", longest_d_waits, D_WAIT_LIMIT);
+    $display("longest other table or capture access: %0d wait states, bound %0d",
+             longest_table_waits, TABLE_WAIT_LIMIT);
   end
 
   // RESET

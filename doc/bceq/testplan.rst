@@ -60,10 +60,51 @@ its ``PLUSARG_SETTINGS``, and it leaves ``pprot`` of the master unconnected.
        measurements and the closing ``N passed, N failed`` line
 
 The testbench drives inputs after the rising edge and samples completions at
-the falling edge. Every simulation starts from random register values. A
-reset flushes the source and drops from the scoreboard every window that has
-not fully left ``m_axis``. A command after ``reset`` runs in the first cycle
-after reset, so an APB setup phase and a start beat can meet that cycle.
+the falling edge. A reset flushes the source and drops from the scoreboard
+every window that has not fully left ``m_axis``. A command after ``reset``
+runs in the first cycle after reset, so an APB setup phase and a start beat
+can meet that cycle.
+
+Start state
+~~~~~~~~~~~
+
+In the simulator the units under test run in two states, and every
+register and memory word in them starts from a value drawn from the seed of
+the run. The testbench around them stays four-state. The macro builds start
+from X, because only a four-state run carries the X that the macro models
+drive on a stale read to the checks. The top-level tests whose checks column
+names ``x_start`` (smoke and reset_mid at both LANES) also start from X,
+because the checkers are bound inside the units and their checks for unknown
+bits can fail only in a four-state run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Starts from
+   * - top-level tests
+     - random values in ``bceq_top``, drawn from the test's seed
+   * - top-level tests marked ``x_start``
+     - X
+   * - framing unit testbench, flip-flop build
+     - random values in ``bceq_in`` and ``bceq_out``
+   * - framing unit testbench, macro build
+     - X
+   * - register unit testbench
+     - random values in ``bceq_regs``
+   * - FFT and CD chain unit testbench, flip-flop build
+     - random values in ``bceq_fft``, ``bceq_cd`` and ``bceq_ifft``
+   * - FFT and CD chain unit testbench, macro build
+     - X
+   * - equalizer unit testbench
+     - random values in ``bceq_mimo`` and ``bceq_adapt``
+   * - every run under Verilator (``make coverage BLOCK=bceq``)
+     - zero in every variable, the testbench's included
+
+The coverage runs start at zero because a random start under Verilator
+counts the output saturation of ``bceq_ifft``, the clamp of the error power
+and the saturation of ``bcpr_fft_round.v`` as reached on the contents of
+datapath registers that no data has written yet.
 
 Case directory
 --------------
@@ -285,8 +326,8 @@ Tests
 
 The list is ``dv/bceq/tests/tests.txt``. ``make test BLOCK=bceq`` runs the
 unit tests and the whole list, and ``make test BLOCK=bceq TEST=irq SEED=7``
-runs one test at every LANES it is listed for. Each test runs in its own
-simulation, and the compiled testbench is shared by the tests of one LANES.
+runs one test at every LANES it is listed for. Each test runs in a
+simulation of its own.
 
 .. list-table::
    :header-rows: 1

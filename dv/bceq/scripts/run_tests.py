@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Run the top-level tests of the equalizer slice: make each case, simulate it and judge it.
 
-Every test runs in a simulation of its own. The compiled testbench is kept
-per LANES in the build folder and shared by the tests, which take their
-random gaps and stalls from +tb_seed, so one compile serves the whole list.
+Every test runs in a simulation of its own. The registers and memories of
+bceq_top start from values drawn from the test's seed, or from X where the
+test's checks name x_start, and the testbench takes its random gaps and
+stalls from +tb_seed.
 """
 
 import argparse
@@ -89,23 +90,25 @@ def run(command, log, timeout):
 
 # SIMULATOR
 
-def sim_command(lanes, args):
+def sim_command(lanes, seed, args):
     if args.verilator:
         return [os.path.join(args.build, f"verilator_lanes{lanes}", "tb_top")]
-    return ["tools/sim", "--threads", str(args.threads), "--seed", str(SIM_SEED), "--random-init", str(SIM_SEED),
-            "--cache", os.path.join(args.build, f"cache_lanes{lanes}"), "--top", "tb_top", "-D", f"TB_LANES={lanes}",
-            "-f", "rtl/bceq/bceq.f", "-f", "dv/bceq/tb/tb.f"]
+    # A test without a drawn start runs four-state from X, so that the
+    # checkers' tests for unknown control outputs act in it.
+    start = [] if seed is None else ["--random-init", str(seed), "--random-part", "bceq_top"]
+    return ["tools/sim", "--threads", str(args.threads), "--seed", str(SIM_SEED)] + start + [
+            "--top", "tb_top", "-D", f"TB_LANES={lanes}", "-f", "rtl/bceq/bceq.f", "-f", "dv/bceq/tb/tb.f"]
 
 
 def prepare(lanes, args):
-    """Compiles the testbench of one LANES once; returns None or the reason it cannot run."""
+    """Builds the testbench of one LANES; returns None or the reason it cannot run."""
     log = os.path.join(ROOT, args.build, f"compile_lanes{lanes}.log")
     if os.path.exists(log):
         os.remove(log)
     if args.verilator:
         command = ["bash", "dv/bceq/verilator/build.sh", str(lanes), os.path.join(args.build, f"verilator_lanes{lanes}")]
     else:
-        command = sim_command(lanes, args) + ["+warm"]
+        command = sim_command(lanes, SIM_SEED, args) + ["+warm"]
     code = run(command, log, args.timeout)
     if code != 0:
         return f"the testbench does not build at LANES {lanes} (exit {code}), see {args.build}/compile_lanes{lanes}.log"
@@ -134,7 +137,9 @@ def run_test(test, args, broken, covers):
         return verdict(False, broken[test.lanes])
 
     log = os.path.join(full, "run.log")
-    command = sim_command(test.lanes, args) + [f"+case={case_dir}", f"+name={test.name}", f"+tb_seed={test.seed}"]
+    start_seed = None if "x_start" in test.checks else test.seed
+    command = sim_command(test.lanes, start_seed, args) + [f"+case={case_dir}", f"+name={test.name}",
+                                                           f"+tb_seed={test.seed}"]
     command += test.plusargs + args.plusargs.split()
     if args.verilator:
         command += [f"+verilator+seed+{test.seed}", "+verilator+rand+reset+0",

@@ -17,7 +17,9 @@ declare -A commands=(
 selected=("$@")
 [ ${#selected[@]} -eq 0 ] && selected=("${names[@]}")
 
-# At most three unit scripts at a time, each running its simulations in turn
+# UNIT_JOBS unit scripts at a time, three unless given. The equalizer script
+# runs two simulations at a time and the others one.
+limit=${UNIT_JOBS:-3}
 passed=0
 failed=0
 running=()
@@ -38,7 +40,7 @@ for name in "${selected[@]}"; do
       exit 1
     fi ) &
   running+=($!)
-  if [ ${#running[@]} -ge 3 ]; then
+  if [ ${#running[@]} -ge "$limit" ]; then
     finish "${running[0]}"
     running=("${running[@]:1}")
   fi

@@ -6,10 +6,12 @@ mkdir -p "$build"
 seeds=${SEEDS:-"1 2 3"}
 status=0
 for build_kind in flops macros; do
-  extra=()
-  [ "$build_kind" = macros ] && extra=(-D BCPR_MACROS dv/shared/models/fakeram7_*.v)
   for lanes in 4 1; do
     for seed in $seeds; do
+      # The macro build starts from X, because only a four-state run carries
+      # the models' X on stale read data to the checks.
+      extra=(--random-init "$seed" --random-part bceq_in --random-part bceq_out)
+      [ "$build_kind" = macros ] && extra=(-D BCPR_MACROS dv/shared/models/fakeram7_*.v)
       log="$build/${build_kind}_lanes${lanes}_seed${seed}.log"
       if tools/sim --seed "$seed" --top tb_bceq_frame -I rtl/shared -I rtl/bceq -D TB_LANES="$lanes" \
           "${extra[@]}" dv/bceq/bind/bceq_in_checker.sv dv/bceq/bind/bceq_out_checker.sv \

@@ -8,7 +8,8 @@ status=0
 for lanes in 4 1; do
   for seed in $seeds; do
     log="$build/lanes${lanes}_seed${seed}.log"
-    if tools/sim --seed "$seed" --top tb_bceq_regs -I rtl/bceq -D TB_LANES="$lanes" \
+    if tools/sim --seed "$seed" --random-init "$seed" --random-part bceq_regs --top tb_bceq_regs \
+        -I rtl/bceq -D TB_LANES="$lanes" \
         dv/bceq/bind/bceq_regs_checker.sv rtl/bceq/bceq_regs.v dv/bceq/unit/ctrl/tb_bceq_regs.sv \
         >"$log" 2>&1 && grep -q '^1 passed, 0 failed' "$log"; then
       echo "bceq_regs LANES $lanes seed $seed: pass"

@@ -152,7 +152,9 @@ module tb_bceq_regs;
     forever begin
       @(posedge clk);
       cd_tbl_ack <= 1'b0;
-      if (cd_tbl_req && !cd_tbl_ack) begin
+      // No answer in a reset cycle, where the table holds its acknowledge
+      // low and the request may still show the state from before the reset.
+      if (rst_n && cd_tbl_req && !cd_tbl_ack) begin
         // the acknowledge leaves two to four cycles after the setup cycle
         repeat ($urandom_range(0, 2)) @(posedge clk);
         if (cd_tbl_we) begin
@@ -173,13 +175,15 @@ module tb_bceq_regs;
   int snap_reqs = 0;
 
   always @(posedge clk) begin
+    // The counts skip reset cycles, whose strobes may still show the state
+    // from before the reset.
     if (stg_we) begin
       staged_mem[stg_addr] <= stg_wdata;
-      stg_writes++;
+      if (rst_n) stg_writes++;
     end
     tap_rd_data <= (tap_rd_addr > 87) ? 24'd0 :
         (tap_rd_snapshot ? snapshot_mem[tap_rd_addr] : staged_mem[tap_rd_addr]);
-    if (snap_req) snap_reqs++;
+    if (snap_req && rst_n) snap_reqs++;
   end
 
   // APB REQUESTER

@@ -35,6 +35,7 @@ D_LEN = 34
 D_ABORTED = 46
 
 CHECKERS = ["bceq_fft_checker.sv", "bceq_cd_checker.sv", "bceq_ifft_checker.sv"]
+UNITS = ["bceq_fft", "bceq_cd", "bceq_ifft"]
 
 
 def shared_sources(shared_dir):
@@ -266,16 +267,22 @@ def run_case(name, lanes, seed, segments, gap, segment_gap, kinds, windows, rewr
     missing = [path for path in checkers if not os.path.exists(path)]
     if missing:
         sys.exit("missing checker: " + ", ".join(missing))
-    command = [os.path.join(ROOT, "tools", "sim"), "--seed", str(seed), "--random-init", str(seed),
+    command = [os.path.join(ROOT, "tools", "sim"), "--seed", str(seed),
                "--top", "tb_dsp", "-I", shared_dir, "-I", os.path.join(ROOT, "rtl", "bceq"),
                "-D", "TB_LANES=%d" % lanes, "-D", "TB_SEGMENTS=%d" % segments,
                "+GAP=%d" % gap, "+SEGMENT_GAP=%d" % segment_gap]
     if threads:
         command += ["--threads", str(threads)]
+    # The macro build starts from X, because only a four-state run carries
+    # the models' X on stale read data to the checks.
     if macros:
         models = os.path.join(ROOT, "dv", "shared", "models")
         command += ["-D", "BCPR_MACROS"] + sorted(os.path.join(models, name) for name in os.listdir(models)
                                                    if name.startswith("fakeram7_") and name.endswith(".v"))
+    else:
+        command += ["--random-init", str(seed)]
+        for unit in UNITS:
+            command += ["--random-part", unit]
     if reset_at >= 0:
         command += ["+RESET_AT=%d" % reset_at]
     if rewrite:

@@ -28,7 +28,8 @@ run_one() {
   python3 dv/bceq/unit/eq/eq_ref.py --lanes "$lanes" --seed "$seed" --gap-seed "$gaps" --out "$vectors" \
     >"$vectors.txt"
   local rc=0
-  tools/sim --threads 2 --seed "$seed" --random-init "$seed" --top tb_eq -I rtl/shared -I rtl/bceq \
+  tools/sim --threads 2 --seed "$seed" --random-init "$seed" --random-part bceq_mimo --random-part bceq_adapt \
+    --top tb_eq -I rtl/shared -I rtl/bceq \
     -D TB_LANES="$lanes" "${sources[@]}" +dir="$vectors" >"$log" 2>&1 || rc=$?
   if [ "$rc" -eq 0 ] && grep -q '^1 passed, 0 failed$' "$log"; then
     echo "LANES $lanes seed $seed gaps $gaps: pass ($(grep -Eo '^[0-9]+ beats, [0-9]+ windows' "$log"), $(cat "$vectors.txt"))"

@@ -179,7 +179,8 @@ def run_case(lanes, gap, block_gap, seed, blocks, directed, workdir):
             for re_part, im_part in block:
                 handle.write("%x\n" % (((im_part & mask) << WIDTH) | (re_part & mask)))
     command = [
-        os.path.join(ROOT, "tools", "sim"), "--seed", str(seed), "--random-init", str(seed), "--top", "tb_fft",
+        os.path.join(ROOT, "tools", "sim"), "--seed", str(seed), "--random-init", str(seed),
+        "--random-part", "bcpr_fft_fwd", "--top", "tb_fft",
         "-I", RTL, "-D", "FFT_LANES=%d" % lanes, "-D", "FFT_INVERSE=0",
         "-D", "FFT_BLOCKS=%d" % len(data), "-D", "FFT_LATENCY=%d" % LATENCY[lanes],
         "+GAP=%d" % gap, "+BLOCK_GAP=%d" % block_gap,
@@ -269,7 +270,8 @@ def run_twiddle(workdir):
         for wr, wi in model.TWIDDLE:
             words = (wr, wi, wr + wi, wi - wr)
             handle.write("".join("%04x" % (word & 0xFFFF) for word in words) + "\n")
-    command = [os.path.join(ROOT, "tools", "sim"), "--top", "tb_twiddle_rom", "-I", RTL,
+    command = [os.path.join(ROOT, "tools", "sim"), "--random-init", "1", "--random-part", "bcpr_twiddle_rom",
+               "--top", "tb_twiddle_rom", "-I", RTL,
                os.path.join(RTL, "bcpr_twiddle_rom.v"), os.path.join(HERE, "tb_twiddle_rom.sv")]
     result = subprocess.run(command, cwd=workdir, capture_output=True, text=True)
     ok = result.returncode == 0 and "addresses match" in result.stdout
@@ -281,7 +283,7 @@ def run_twiddle(workdir):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--work", default=os.path.join(ROOT, "build", "fft", "unit"))
+    parser.add_argument("--work", default=os.path.join(ROOT, os.environ.get("BUILD", "build"), "fft", "unit"))
     parser.add_argument("--quick", action="store_true")
     parser.add_argument("--lanes", type=int, choices=(1, 2, 4, 8), action="append",
                         help="run only this LANES (may be given more than once)")

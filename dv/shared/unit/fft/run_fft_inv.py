@@ -182,7 +182,7 @@ def run_case(lanes, transforms, gap, block_gap, seed, blocks, workdir, directed)
                 handle.write("%x\n" % word)
     command = [
         os.path.join(ROOT, "tools", "sim"), "--seed", str(seed), "--random-init", str(seed),
-        "--top", "tb_fft_inv", "-I", RTL,
+        "--random-part", "bcpr_fft_inv", "--top", "tb_fft_inv", "-I", RTL,
         "-D", "FFT_LANES=%d" % lanes, "-D", "FFT_BLOCKS=%d" % blocks,
         "-D", "FFT_TRANSFORMS=%d" % transforms, "-D", "FFT_LATENCY=%d" % LATENCY[lanes],
         "+GAP=%d" % gap, "+BLOCK_GAP=%d" % block_gap,
@@ -252,7 +252,7 @@ def parse_cover(text):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--work", default=os.path.join(ROOT, "build", "fft", "inverse"))
+    parser.add_argument("--work", default=os.path.join(ROOT, os.environ.get("BUILD", "build"), "fft", "inverse"))
     parser.add_argument("--quick", action="store_true")
     parser.add_argument("--lanes", type=int, choices=(1, 2, 4, 8), action="append")
     args = parser.parse_args()

@@ -15,8 +15,12 @@ passed=0
 failed=0
 for config in "${configs[@]}"; do
   for seed in $seeds; do
+    # The macro builds start from X, because only a four-state run carries
+    # the models' X on stale read data to the checks.
+    start=(--random-init "$seed" --random-part bcpr_fifo_pr)
+    [[ $config == *BCPR_MACROS* ]] && start=()
     # shellcheck disable=SC2086
-    if tools/sim --random-init "$seed" --seed "$seed" --top tb_fifo_pr -Irtl/shared $config \
+    if tools/sim "${start[@]}" --seed "$seed" --top tb_fifo_pr -Irtl/shared $config \
       rtl/shared/bcpr_ram_sp.v rtl/shared/bcpr_fifo_pr.v dv/shared/models/fakeram7_*.v \
       dv/shared/bind/bcpr_fifo_pr_checker.sv dv/shared/unit/fifo/tb_fifo_pr.sv; then
       passed=$((passed + 1))
@@ -27,8 +31,8 @@ for config in "${configs[@]}"; do
   done
 done
 for seed in $seeds; do
-  if tools/sim --random-init "$seed" --seed "$seed" --top tb_skid -Irtl/shared rtl/shared/bcpr_skid.v \
-    dv/shared/bind/bcpr_skid_checker.sv dv/shared/unit/fifo/tb_skid.sv; then
+  if tools/sim --random-init "$seed" --random-part bcpr_skid --seed "$seed" --top tb_skid -Irtl/shared \
+    rtl/shared/bcpr_skid.v dv/shared/bind/bcpr_skid_checker.sv dv/shared/unit/fifo/tb_skid.sv; then
     passed=$((passed + 1))
   else
     echo "FAILED: skid seed $seed"

@@ -6,3 +6,4 @@ dv/bceq/bind/bceq_adapt_checker.sv
 dv/bceq/bind/bceq_in_checker.sv
 dv/bceq/bind/bceq_out_checker.sv
 dv/bceq/bind/bceq_regs_checker.sv
+dv/bceq/bind/bceq_regs_timing_checker.sv

@@ -13,6 +13,7 @@ dv/bcpr/bind/bcpr_out_checker.sv
 dv/bcpr/bind/bcpr_out_latency_checker.sv
 dv/bcpr/bind/bcpr_pilot_checker.sv
 dv/bcpr/bind/bcpr_regs_checker.sv
+dv/bcpr/bind/bcpr_regs_timing_checker.sv
 dv/bcpr/bind/bcpr_seg_buf_checker.sv
 dv/bcpr/bind/bcpr_seg_buf_latency_checker.sv
 dv/shared/bind/bcpr_skid_checker.sv

@@ -448,6 +448,15 @@ that no passing test reached. The datapath points are counted by
    * - ``shadow_refused``
      - a shadow-bank access under SWAP_PENDING or SHADOW_BUSY
      - apb_errors, bank_swap_mid
+   * - ``shadow_free``
+     - SHADOW_BUSY clearing as ERROR_POWER takes the last shadow segment
+     - apb_errors, bank_swap_mid, load_in_flight
+   * - ``seg_in_with_commit``
+     - SEG_IN counting an admission that applied a commit
+     - every test
+   * - ``orphan_counted``
+     - ORPHANS counting an orphan the cycle after FRAME_ORPHAN
+     - frame_errors, irq
    * - ``event_*``
      - each EVENTS bit read back set
      - frame_errors, after_adapting, full_scale, irq, smoke, load_in_flight,
@@ -731,6 +740,13 @@ unit benches and the top-level tests smoke, sink_stalls, frame_errors,
 load_in_flight, reset_mid, bank_swap_mid and apb_errors pass with the new
 sections. With the skid buffer fault ``a_order`` fires in the framing bench,
 and with the lost LOAD ``a_load_once`` fires in the register bench.
+
+``dv/bceq/bind/bceq_regs_timing_checker.sv`` holds the register timing of
+the specification in every top-level test: SEG_IN counting in the second
+cycle after an admission, ORPHANS in the cycle after FRAME_ORPHAN, and
+SHADOW_BUSY clearing in the cycle in which ERROR_POWER takes the last
+shadow-bank segment. Each assertion fired on a one-cycle shift planted in a
+scratch copy (smoke, frame_errors and bank_swap_mid).
 
 Mutants
 -------

@@ -663,9 +663,11 @@ run of the rest of the unit. The top is synthesized with all eight units as
 black boxes. ``make synth`` then links every netlist into the whole block
 and times it in one run with the block constraints, so that the paths
 between parts and between units are timed as well. Its summary gives, for
-each unit, the worst setup slack of its own run, cells, registers, macros
-and multipliers, and for the linked block the worst slack and the worst
-endpoints and paths between units.
+each unit, the worst setup slack of its own run and of the paths from the
+reset input, cells, registers, macros and multipliers, and for the linked
+block the worst slack, the worst reset path, the failing endpoints and the
+worst endpoints and paths between units. ``make synth`` fails on negative
+slack in any run or on any failing endpoint of the linked block.
 
 Parts synthesized apart meet at a quarter of the cycle. Each part is
 synthesized against that boundary from its own constraint file in ``syn/bcpr/``
@@ -677,7 +679,7 @@ behind each tap block's estimate pins. The units and parts of the LANES 4
 block are also synthesized with a fan-out limit of 16
 (``syn/bcpr/bcpr_link.sdc``), because the block is timed on their netlists as
 written and no placement follows to build the trees of wide nets. The
-LANES 1 netlists for layout are built without it.
+LANES 1 netlists for layout are built without that limit.
 
 Multipliers are counted as the products of two signals that remain in the
 word-level design after optimization. Products by constants, which become
@@ -689,9 +691,15 @@ The block constraints (``syn/bcpr/bcpr.sdc``) give every data port 40 percent of
 the cycle outside the block, the reset input 20 percent, and every input and
 output at least 20 ps of hold margin. Port delays are given against a virtual
 clock of the same period, which the router gives the arrival of the block's
-own tree. There is one timing exception, in
-``syn/bcpr/bcpr_synth.sdc``: before placement the reset input is a false path,
-because its tree is built only in layout.
+own tree.
+
+Synthesis builds the reset's buffer tree as it builds every other (the trees
+to register and macro pins, register copies at a fan-out of 16 and the
+fan-out limit of the LANES 4 block), so the reset input is timed against its
+budget in every synthesis run but those for the layout. The LANES 1 netlists
+that go to the layout also read ``syn/bcpr/bcpr_layout.sdc``, the one timing
+exception, which makes the reset input a false path. The router rebuilds its
+tree after placement and times it with the block constraints alone.
 
 Layout
 ~~~~~~

@@ -26,6 +26,7 @@ read -r kind options <<< "$source_words"
 
 # CASE
 case_dir=$work/case
+trap 'echo "gate-level test $test_name FAILED: the case was not made, see $work/case.log"' ERR
 if [ "$kind" = "gen" ]; then
   # shellcheck disable=SC2086
   python3 model/gen.py --seed "$seed" --lanes 1 $options --out "$case_dir" > "$work/case.log" 2>&1
@@ -36,6 +37,7 @@ else
   python3 dv/bcpr/scripts/mk_case.py --scenario "dv/bcpr/tests/cases/$options.txt" --seed "$seed" \
     --out "$case_dir" > "$work/case.log" 2>&1
 fi
+trap - ERR
 
 # NETLIST
 # The netlist's top is renamed so that the stand-in can take the name

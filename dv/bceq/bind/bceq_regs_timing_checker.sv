@@ -76,7 +76,7 @@ module bceq_regs_timing_checker (
 
   // SHADOW_BUSY AND ERROR_POWER
   a_shadow_free_at_epow :
-  assert property (shadow_last |-> shadow_busy ##1 !shadow_busy && epow_reg == $past(seg_epow))
+  assert property (shadow_last |-> shadow_busy ##1 !shadow_busy && epow_reg === $past(seg_epow))
   else $error("SHADOW_BUSY and ERROR_POWER not updated together by the last shadow segment");
   a_shadow_busy_until_epow :
   assert property (!reset_cycle_reg && $fell(
@@ -87,7 +87,7 @@ module bceq_regs_timing_checker (
       seg_done
   ) && $past(
       seg_done_bank
-  ) != active_bank_reg && epow_reg == $past(
+  ) != active_bank_reg && epow_reg === $past(
       seg_epow
   ))
   else $error("SHADOW_BUSY cleared without ERROR_POWER taking a shadow segment's EPOW");

@@ -39,11 +39,11 @@ module bcpr_regs_timing_checker (
   // ADMISSION AND SEG_IN
   a_active_at_admission :
   assert property (admit && commit_pending_reg |=> !commit_pending_reg && !swap_pending_reg &&
-      active_ctrl_reg == $past(
+      active_ctrl_reg === $past(
       pending_ctrl_reg
-  ) && active_start_reg == $past(
+  ) && active_start_reg === $past(
       pending_start_reg
-  ) && active_len_reg == $past(
+  ) && active_len_reg === $past(
       pending_len_reg
   ))
   else $error("pending modes and bits not applied in the cycle after the admission");
@@ -186,9 +186,9 @@ module bcpr_capture_timing_checker #(
   assert property (disable iff (1'b0) rst_n && (int_beat || est_write) |-> busy)
   else $error("capture word taken outside a capture");
   a_int_write_lands :
-  assert property (disable iff (1'b0) rst_n && int_beat |=> int_ram_write && int_ram_addr == $past(
+  assert property (disable iff (1'b0) rst_n && int_beat |=> int_ram_write && int_ram_addr === $past(
       int_row
-  ) && int_ram_wdata == $past(
+  ) && int_ram_wdata === $past(
       int_data
   ))
   else $error("intensity row taken in the cycle before not written");
@@ -196,9 +196,9 @@ module bcpr_capture_timing_checker #(
   assert property (disable iff (1'b0) !(rst_n && int_beat) |=> !int_ram_write)
   else $error("intensity memory written without a row taken in the cycle before");
   a_est_write_lands :
-  assert property (disable iff (1'b0) rst_n && est_write |=> est_ram_write && est_ram_addr == $past(
+  assert property (disable iff (1'b0) rst_n && est_write |=> est_ram_write && est_ram_addr === $past(
       cap_index
-  ) && est_ram_wdata == $past(
+  ) && est_ram_wdata === $past(
       est_words
   ))
   else $error("estimate row taken in the cycle before not written");
@@ -212,7 +212,7 @@ module bcpr_capture_timing_checker #(
   assert property (arm && admit && !armed |=> armed && !busy)
   else $error("ARM written in an admission cycle recorded that segment");
   a_armed_takes_admission :
-  assert property (armed && !busy && admit |=> busy && seq_reg == $past(admit_seq))
+  assert property (armed && !busy && admit |=> busy && seq_reg === $past(admit_seq))
   else $error("armed capture did not take the next admitted segment");
 
   // COVER POINTS

@@ -16,7 +16,7 @@ test-top-bcpr:
 # dv/bcpr/mutants/units.txt is applied to a copy of the tree and run against
 # its test.
 mutants-bcpr:
-	$(PYTHON) dv/shared/mutants/run.py --block bcpr --build $(BUILD)/mutants
+	$(PYTHON) dv/shared/mutants/run.py --block bcpr --build $(BUILD)/mutants $(if $(JOBS),--jobs $(JOBS))
 
 # LINT OF THE RTL FILE LIST, BOTH BUILDS
 lint-bcpr:

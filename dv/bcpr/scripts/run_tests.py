@@ -6,9 +6,16 @@ after another in a single simulation, with a reset between them. Reset keeps
 the tables, so only the first case of such a chain loads them in full. Each
 test keeps its own verdict.
 
+In the simulator every simulation of the flip-flop build starts bcpr_top
+from register and memory values drawn from its seed. On the macro build it
+starts from X instead, because a two-state part would turn the unknown read
+data of the macro models into a constant and hide a stale read from the
+scoreboard. Under Verilator every variable without an initial value, the
+testbench's included, starts from a random value.
+
 With --alone every test runs in a simulation of its own, loads its tables in
-full and starts from random register values, at the price of one compile and
-one table load per test.
+full and starts from that state, at the price of one compile and one table
+load per test.
 """
 
 import argparse
@@ -328,12 +335,14 @@ def run_chain(number, chain, args, retry=True):
                        f"+verilator+coverage+file+{chain_dir}/coverage.dat"]
         else:
             command = ["tools/sim", "--threads", str(args.threads), "--seed", str(seed),
-                       "--random-init", str(seed), "--top", "tb_top", "-D", f"TB_LANES={runnable[0].lanes}",
+                       "--top", "tb_top", "-D", f"TB_LANES={runnable[0].lanes}",
                        "-f", "rtl/bcpr/bcpr.f", "-f", "dv/bcpr/tb/tb.f", f"+cases={chain_dir}/cases.txt"]
             if runnable[0].macros:
                 models = sorted(name for name in os.listdir(os.path.join(ROOT, "dv", "shared", "models"))
                                 if name.endswith(".v"))
                 command += ["-D", "BCPR_MACROS"] + [os.path.join("dv", "shared", "models", name) for name in models]
+            else:
+                command += ["--random-init", str(seed), "--random-part", "bcpr_top"]
         code = run_streamed(command, log, args.timeout)
         unreached = judge(runnable, code, log, chain_dir, args, verdict)
         if unreached and retry:
@@ -434,7 +443,7 @@ def main():
     parser.add_argument("--macros", action="store_true",
                         help="run every test on the build with RAM macros and their models")
     parser.add_argument("--alone", action="store_true",
-                        help="run every test in a simulation of its own, from random register values")
+                        help="run every test in a simulation of its own, each from a fresh start state")
     parser.add_argument("--dry-run", action="store_true", help="print the chains and stop")
     parser.add_argument("--plusargs", default="", help="extra testbench settings for every test")
     parser.add_argument("--known", default="dv/bcpr/tests/known_issues.txt",

@@ -3,6 +3,8 @@ set -uo pipefail
 cd "$(dirname "$0")/../../.."
 export BUILD=${BUILD:-build}
 mkdir -p "$BUILD/units"
+# UNIT_JOBS caps the units that run at a time, and by default all run at once
+limit=${UNIT_JOBS:-0}
 
 declare -a names=(model fifo seg_buf fft fft_inv int_fft fd_mimo theta pilot wiener out regs)
 declare -A commands=(
@@ -29,6 +31,9 @@ passed=0
 failed=0
 pids=()
 for name in "${selected[@]}"; do
+  while [ "$limit" -gt 0 ] && [ "$(jobs -rp | wc -l)" -ge "$limit" ]; do
+    sleep 1
+  done
   ( start=$(date +%s)
     if ${commands[$name]} > "$BUILD/units/$name.log" 2>&1; then
       echo "PASS unit $name ($(( $(date +%s) - start )) s)"

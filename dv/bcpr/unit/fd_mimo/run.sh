@@ -48,7 +48,7 @@ done
 # PDK macro models and a random register start
 for lanes in 1 4; do
   run "fd_mimo LANES $lanes macros" "$lanes" 3 -D BCPR_MACROS dv/shared/models/fakeram7_*.v
-  run "fd_mimo LANES $lanes random start" "$lanes" 4 --random-init 4
+  run "fd_mimo LANES $lanes random start" "$lanes" 4 --random-init 4 --random-part bcpr_fd_mimo
 done
 
 worst=$(grep -ho "spec_done [0-9]* cycles" "$build/fd_mimo_LANES_4_seed_1.log" | awk '{print $2}' | sort -n | tail -n 1)

@@ -85,7 +85,8 @@ def run(lanes, gap, seed, workdir):
         for desc in descs:
             handle.write("%x\n" % desc)
     command = [
-        os.path.join(ROOT, "tools", "sim"), "--seed", str(seed), "--random-init", str(seed), "--top", "tb_int_fft", "-I", RTL, "-I", SHARED_RTL,
+        os.path.join(ROOT, "tools", "sim"), "--seed", str(seed), "--random-init", str(seed),
+        "--random-part", "bcpr_int_fft", "--top", "tb_int_fft", "-I", RTL, "-I", SHARED_RTL,
         "-D", "INT_LANES=%d" % lanes, "-D", "BIN_LATENCY=%d" % BIN_LATENCY[lanes], "-D", "INT_BLOCKS=%d" % len(blocks), "+GAP=%d" % gap,
     ] + SOURCES + [CHECKER, os.path.join(HERE, "tb_int_fft.sv")]
     result = subprocess.run(command, cwd=workdir, capture_output=True, text=True)
@@ -167,7 +168,8 @@ def model_signed(value, width):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--work", default=os.path.join(ROOT, "build", "fft", "unit"))
+    build = os.path.join(ROOT, os.environ.get("BUILD", "build"))
+    parser.add_argument("--work", default=os.path.join(build, "fft", "unit"))
     args = parser.parse_args()
     passed = failed = 0
     for lanes, gap, seed in ((4, 0, 11), (4, 40, 12), (1, 0, 13), (1, 25, 14)):

@@ -2,7 +2,7 @@
 # Runs the bcpr_pilot unit test against the Python reference at LANES 1 and 4
 set -euo pipefail
 cd "$(dirname "$0")/../../../.."
-build=build/stage2/pilot
+build=${BUILD:-build}/stage2/pilot
 mkdir -p "$build"
 seeds=${SEEDS:-"1 2 3"}
 status=0
@@ -23,7 +23,7 @@ for lanes in 1 4; do
     python3 dv/bcpr/unit/pilot/pilot_ref.py --lanes "$lanes" --seed "$seed" --segments 30 \
       --longest "$longest" --out "$vectors" >/dev/null
     rc=0
-    tools/sim --seed "$seed" --random-init "$seed" --top tb_pilot -I rtl/shared -I rtl/bcpr -D TB_LANES="$lanes" \
+    tools/sim --seed "$seed" --random-init "$seed" --random-part bcpr_pilot --top tb_pilot -I rtl/shared -I rtl/bcpr -D TB_LANES="$lanes" \
       "${sources[@]}" dv/bcpr/bind/bcpr_pilot_checker.sv dv/bcpr/unit/pilot/tb_pilot.sv +dir="$vectors" \
       >"$log" 2>&1 || rc=$?
     if [ "$rc" -eq 0 ] && grep -q '^1 passed, 0 failed$' "$log"; then

@@ -403,6 +403,7 @@ module tb_seg_buf;
   int prev_fft_cycle;
   bit prev_fft_pad;
   int reset_cycles;
+  bit reset_seen = 0;  // the first reset edge has passed
 
   function automatic void clear_model();
     expq.delete();
@@ -468,7 +469,16 @@ module tb_seg_buf;
       // a single cycle. Pulses seen on that edge still belong to the old state.
       reset_cycles++;
       if (reset_cycles == 1) begin
-        compare_events("reset");
+        // Before the first reset edge the event registers hold their power-up
+        // values, which are random in a two-state run, so those are dropped.
+        if (reset_seen) begin
+          compare_events("reset");
+        end else begin
+          got_short   = 0;
+          got_orphan  = 0;
+          got_illegal = 0;
+        end
+        reset_seen = 1;
         clear_model();
       end
     end else begin

@@ -51,7 +51,7 @@ for lanes in 1 4; do
     # Even seeds drain the output slowly, so the theta FIFO fills.
     slow=$([ $((seed % 2)) -eq 0 ] && echo +slow_credits || true)
     rc=0
-    tools/sim --seed "$seed" --random-init "$seed" --top tb_theta -I rtl/shared -I rtl/bcpr \
+    tools/sim --seed "$seed" --random-init "$seed" --random-part bcpr_theta --top tb_theta -I rtl/shared -I rtl/bcpr \
       -D TB_LANES="$lanes" -D TB_SEGMENTS="$segments" \
       "${ifft_sources[@]}" "${theta_sources[@]}" \
       dv/bcpr/bind/bcpr_theta_checker.sv dv/shared/bind/bcpr_fifo_pr_checker.sv \

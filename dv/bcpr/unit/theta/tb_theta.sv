@@ -172,11 +172,11 @@ module tb_theta;
   int spec_free_at[`BCPR_SPEC_SLOTS];
 
   always @(posedge clk) begin
-    if (spec_release) begin
+    if (rst_n && spec_release) begin
       spec_free_at[released_spec%`BCPR_SPEC_SLOTS] <= cycle + BEATS + 8;
       released_spec <= released_spec + 1;
     end
-    if (store_release) begin
+    if (rst_n && store_release) begin
       check(store_rd_slot == released_store % `BCPR_STORE_SLOTS, "store_release out of order");
       store_segment[released_store%`BCPR_STORE_SLOTS] <= -1;
       released_store <= released_store + 1;
@@ -346,10 +346,12 @@ module tb_theta;
   end
 
   always @(posedge clk) begin
-    if (spec_done && done_cycle < 0) done_cycle <= cycle;
-    if (u_dut.u_theta_fifo.push_reg && push_cycle < 0) push_cycle <= cycle;
-    if (s2_start && start_cycle < 0) start_cycle <= cycle;
-    if (y_valid && y_cycle < 0) y_cycle <= cycle;
+    if (rst_n) begin
+      if (spec_done && done_cycle < 0) done_cycle <= cycle;
+      if (u_dut.u_theta_fifo.push_reg && push_cycle < 0) push_cycle <= cycle;
+      if (s2_start && start_cycle < 0) start_cycle <= cycle;
+      if (y_valid && y_cycle < 0) y_cycle <= cycle;
+    end
   end
 
   // END OF TEST

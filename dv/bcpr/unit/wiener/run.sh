@@ -28,7 +28,7 @@ for lanes in 1 4; do
       status=1
       continue
     fi
-    tools/sim --seed "$seed" --random-init "$seed" --top tb_wiener -I rtl/shared -I rtl/bcpr -D TB_LANES="$lanes" "${sources[@]}" \
+    tools/sim --seed "$seed" --random-init "$seed" --random-part bcpr_wiener --top tb_wiener -I rtl/shared -I rtl/bcpr -D TB_LANES="$lanes" "${sources[@]}" \
       dv/bcpr/bind/bcpr_wiener_checker.sv dv/bcpr/unit/wiener/tb_wiener.sv +dir="$vectors" \
       +norm_vectors="$vectors/norm.txt" +sweep_vectors="$vectors/sweep.txt" >"$log" 2>&1 || rc=$?
     if [ "$rc" -eq 0 ] && grep -q '^1 passed, 0 failed$' "$log"; then

@@ -147,12 +147,15 @@ module tb_wiener;
   // D TABLE CONTENTS
   // Loaded behind the table port, which the test then writes over in part.
   // In the flip-flop build row r of a bank sits in class r mod LANES.
+  // The load waits for the first reset edge, because until then the write
+  // selects hold their power-up values and may write a row at that edge.
   generate
     if (LANES == 1) begin : g_load_ram
       initial begin
         string path;
         if (!$value$plusargs("dir=%s", path)) $fatal(1, "missing +dir");
-        $readmemh({path, "/dtable.hex"}, dut.g_table_ram.u_dtable.u_ram.g_flop.mem_reg);
+        @(posedge clk);
+        #1 $readmemh({path, "/dtable.hex"}, dut.g_table_ram.u_dtable.u_ram.g_flop.mem_reg);
       end
     end else begin : g_load_flop
       logic [320*16-1:0] rows[0:63];
@@ -166,10 +169,12 @@ module tb_wiener;
       for (genvar class_number = 0; class_number < LANES; class_number++) begin : g_class
         for (genvar bank = 0; bank < 2; bank++) begin : g_bank
           for (genvar row = 0; row < 32 / LANES; row++) begin : g_row
-            initial
+            initial begin
+              @(posedge clk);
               #1
                 dut.g_table_flop.u_dtable.g_class[class_number].g_bank[bank].g_row[row].taps_row_reg =
                   rows[32*bank+LANES*row+class_number];
+            end
           end
         end
       end

@@ -112,13 +112,63 @@ Scenario commands
 
 The testbench drives the DUT inputs after the rising edge and samples
 completions at the falling edge, so that it behaves the same in every
-simulator. Each simulation starts from a random register state. Tests that
-share a table set run in one simulation with a reset between them, so only
-the first of them starts from random values and the others from the state
-that reset leaves.
-``run_tests.py --alone`` runs every test in a simulation of its own instead,
-so that every test starts from random values. Each test then compiles the
-top and loads its tables in full, so ``make test`` keeps the chains.
+simulator.
+
+Start state
+~~~~~~~~~~~
+
+On the flip-flop build the simulator runs ``bcpr_top`` and everything below
+it, the bound checkers included, in two states. Every register and memory
+word there starts from a value drawn from the seed of the simulation's first
+test, and the testbench around it stays four-state. An X that the RTL
+assigns becomes a fixed value inside that part, so the checker's test for
+known control outputs cannot fire on this build.
+
+Simulations on the macro build start four-state from X, with no drawn
+values. The macro models drive X on their read data outside a read cycle,
+and only in a four-state run does that X reach the scoreboard when the
+design uses stale RAM output.
+
+Tests that share a table set run in one simulation with a reset between
+them, so only the first of them starts from drawn values and the others
+from the state that reset leaves. ``run_tests.py --alone`` runs every test in
+a simulation of its own instead, so that every test on the flip-flop build
+starts from drawn values. Each test then compiles the top and loads its
+tables in full, so ``make test`` keeps the chains.
+
+A unit testbench that starts from drawn values names the unit under test
+as its two-state part, so the testbench itself stays four-state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Runs from drawn values
+     - Runs from X
+   * - seg_buf
+     - ``bcpr_seg_buf``, flip-flop store at LANES 4 and 1
+     - macro store at LANES 4 and 1
+   * - int_fft
+     - ``bcpr_int_fft``, every run
+     - none
+   * - fd_mimo
+     - ``bcpr_fd_mimo``, one run at each LANES (seed 4)
+     - seeds 1 and 2, and the macro build (seed 3), at each LANES
+   * - theta
+     - ``bcpr_theta``, every run of the unit
+     - sine, cosine and rotation
+   * - pilot, wiener
+     - ``bcpr_pilot``, ``bcpr_wiener``, every run
+     - none
+   * - out, regs
+     - none
+     - every run
+   * - fifo (shared)
+     - ``bcpr_fifo_pr`` on the flip-flop build, ``bcpr_skid``
+     - ``bcpr_fifo_pr`` on the macro build
+   * - fft, fft_inv (shared)
+     - ``bcpr_fft_fwd`` and ``bcpr_twiddle_rom``, ``bcpr_fft_inv``
+     - none
 
 Plusargs
 ~~~~~~~~
@@ -397,6 +447,31 @@ line and branch coverage of ``make coverage``.
    * - ``c_apb_partial_strobe``
      - a write with PSTRB other than 0xF ending with PSLVERR
 
+``dv/bcpr/bind/bcpr_regs_timing_checker.sv`` holds the register and capture
+timing of the specification: SEG_IN counting in the second cycle after an
+admission and the active modes in the first, CAPTURE_DONE set in the cycle
+after CAPTURE_ARMED and CAPTURE_BUSY clear, an ARM in an admission cycle
+taking the following segment, and every capture word taken before a reset
+written to the memory. Each assertion fired on a one-cycle shift planted in
+a scratch copy. It carries three cover points:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Meaning
+   * - ``c_seg_in_with_commit``
+     - SEG_IN counting an admission that applied a commit
+   * - ``c_capture_done``
+     - a capture completing
+   * - ``c_capture_int_at_reset``
+     - an intensity row taken in the cycle before a reset
+
+Two more, ``c_capture_est_at_reset`` (an estimate row taken in the cycle
+before a reset) and ``c_arm_at_admission`` (an ARM written in an admission
+cycle), are reached by no top-level test and are not in this table. Their
+assertions fired only in a scratch testbench of the capture unit.
+
 Coverage
 --------
 
@@ -411,6 +486,12 @@ cover points were the same. The theta unit testbench at LANES 1 and 4 and
 the FFT unit testbench at LANES 4 run under Verilator too. Verilator builds
 each top once and every test reuses it, and the tests on the macro build run
 in the simulator only.
+
+Under Verilator the top-level tests start from random values by Verilator's
+own options (``--x-initial unique`` and ``+verilator+rand+reset+2``, seeded
+with the simulation's first test), which cover every variable without an
+initial value, the testbench's included. The unit testbenches under
+Verilator start every such variable at zero.
 
 Verilator splits its output into functions of at most 500 statements and
 files of at most 5,000. Without this the LANES 4 top holds single functions

@@ -370,11 +370,12 @@ Runs outside CI
 ---------------
 
 Two runs of the whole list are not part of ``make test``. We made each once
-on the RTL of this release, two simulations of one thread each at a time,
-while other jobs shared the machine. The ``--alone`` run starts every test
-from random register values. The ``--macros`` run puts every test on the
-macro build, where the behavioural macro models check that no RAM output is
-used after its read cycle. Both ran before window_sweep_latency was added.
+on the RTL as committed, two simulations of two threads each at a time,
+while other jobs shared the machine. The ``--alone`` run starts every test on
+the flip-flop build from drawn values in a simulation of its own, and the
+four tests on the macro build from X. The ``--macros`` run puts every test
+on the macro build, where the behavioural macro models check that no RAM
+output is used after its read cycle, and every simulation starts from X.
 
 .. list-table::
    :header-rows: 1
@@ -385,18 +386,18 @@ used after its read cycle. Both ran before window_sweep_latency was added.
      - Passed
      - Failed
      - Wall time
-   * - ``run_tests.py --alone --jobs 2 --threads 1``
-     - 67
-     - 67
-     - 67
+   * - ``run_tests.py --alone --jobs 2``
+     - 68
+     - 68
+     - 68
      - 0
-     - 3,217 s
-   * - ``run_tests.py --macros --jobs 2 --threads 1``
+     - 2,495 s
+   * - ``run_tests.py --macros --jobs 2``
      - 11
-     - 67
-     - 67
+     - 68
+     - 68
      - 0
-     - 1,206 s
+     - 699 s
 
 Cover points
 ------------

@@ -468,10 +468,11 @@ a scratch copy. It carries three cover points:
    * - ``c_capture_int_at_reset``
      - an intensity row taken in the cycle before a reset
 
-Two more, ``c_capture_est_at_reset`` (an estimate row taken in the cycle
-before a reset) and ``c_arm_at_admission`` (an ARM written in an admission
-cycle), are reached by no top-level test and are not in this table. Their
-assertions fired only in a scratch testbench of the capture unit.
+Two more, c_capture_est_at_reset (an estimate row taken in the cycle before
+a reset) and c_arm_at_admission (an ARM written in an admission cycle), are
+reached by no top-level test, so they stay out of this table and out of the
+cover points that ``make coverage`` requires. Their assertions fired only in
+a scratch testbench of the capture unit.
 
 Coverage
 --------
